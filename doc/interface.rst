@@ -1,0 +1,786 @@
+Weaverville-CTP interface specification
+=======================================
+
+Weaverville-CTP is a trigger processor for one 16 × 16-tower region of a
+dual-readout calorimeter. Every tick it receives the scintillation (S) and
+Cherenkov (C) sums of 256 towers on eight input lanes, solves each tower for its
+transverse energy E and its electromagnetic part F, and sends the eight highest
+5 × 5 jets and the eight highest 3 × 3 e/γ clusters of the 10 × 10 core on one
+output lane, with region sums. Every tick that the block reads produces exactly
+one output frame, at a fixed latency.
+
+This document gives everything that can be seen at the ports and registers.
+Rows are φ (0 to 15) and columns are η (0 to 15). The core is rows 3 to 12 and
+columns 3 to 12. All widths are in bits, and all values are unsigned unless
+stated otherwise.
+
+Clock and ports
+---------------
+
+The block runs on one clock, ``clk``, nominally 425 MHz. A tick is 16 cycles.
+All inputs are sampled and all outputs are driven on the rising edge of
+``clk``. Every output is driven from a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``rx_valid``
+     - in
+     - 8
+     - bit k: lane k presents a word in this cycle
+   * - ``rx_data``
+     - in
+     - 8 × 64
+     - ``rx_data[k]``: data word of lane k
+   * - ``rx_sideband``
+     - in
+     - 8 × 4
+     - ``rx_sideband[k]``: sideband nibble of lane k
+   * - ``tx_valid``
+     - out
+     - 1
+     - the output lane presents a word
+   * - ``tx_data``
+     - out
+     - 64
+     - output data word
+   * - ``tx_sideband``
+     - out
+     - 4
+     - output sideband nibble
+   * - ``psel``
+     - in
+     - 1
+     - APB select
+   * - ``penable``
+     - in
+     - 1
+     - APB enable
+   * - ``pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``paddr``
+     - in
+     - 16
+     - APB byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - APB ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error response
+
+``rx_data`` and ``rx_sideband`` are packed arrays indexed by lane first.
+
+Build options
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - effect when 0
+   * - ``EG_EN``
+     - 1
+     - No e/γ windows, candidates or sorter. Output words 8 to 15 carry a zero
+       payload. F and the electromagnetic E_T sum stay.
+   * - ``SPY_EN``
+     - 1
+     - No spy buffer. ``SPY_CTRL`` and the spy window answer with PSLVERR.
+
+The stripped build has both parameters at 0. ``BUILD`` shows the options.
+
+Lane framing
+------------
+
+Input and output lanes use the same framing. A frame is one tick of 16 words,
+one word per cycle while ``valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - position
+     - content
+   * - word index
+     - ``data[63:60]``
+     - 0 to 15. On an input lane it is the row. On the output lane it is the
+       word number.
+   * - payload
+     - ``data[59:0]``
+     - Input lane k carries the tower of column 2k in bits 29:0 and the tower
+       of column 2k+1 in bits 59:30. A tower is S in its low 15 bits and C in
+       its high 15 bits. The output payload is given under Output frame.
+   * - tick number
+     - sideband of words 0 to 3
+     - 16 bits, most significant nibble in word 0
+   * - lane ID
+     - sideband of word 4
+     - k on input lane k, ``TX_LANE_ID`` on the output lane
+   * - flags
+     - sideband of words 5 to 7
+     - 12 bits, most significant nibble in word 5. Input flags are covered by
+       the CRC and otherwise ignored. Output flags are given under Output
+       frame.
+   * - CRC
+     - sideband of words 8 to 15
+     - 32 bits, most significant nibble in word 8
+
+The CRC is CRC-32 with polynomial 0x04C11DB7, initial value 0xFFFFFFFF, no
+reflection of input or output, and no final XOR. The message is the sequence of
+16 blocks of 68 bits, one per word in word order. The block of word w is
+``{data[63:0], n}``, where n is the sideband nibble for words 0 to 7 and 4'h0
+for words 8 to 15. Each block is fed most significant bit first. The CRC value
+is the register contents after the last block.
+
+A frame on an input lane is good when its 16 words arrive with word indices 0
+to 15 in order, its CRC matches and its lane ID equals the lane number. A
+lane's words may have gaps (``rx_valid`` low) between frames. A gap inside a
+frame delays the rest of that frame on its lane, and the outcome is given under
+Alignment.
+
+Tick timing and latency
+-----------------------
+
+The cycle t_T of tick T is the cycle in which the read-point lane presents
+word 15 of tick T on its pins. With static skew the read-point lane is the
+enabled lane that is latest at alignment. The read point is described under
+Alignment.
+
+Word 0 of the output frame of tick T is on ``tx_data`` in cycle t_T + 22.
+The latency is 22 cycles for every input, skew and seed. The 16 words of a frame
+leave in 16 consecutive cycles with ``tx_valid`` high. Frames of consecutive
+ticks follow each other with no gap, except after a read-point stretch, which
+leaves a gap of as many cycles as the stretch.
+
+The rows of tick T are read from the deskew FIFOs in cycles t_T − 13 to
+t_T + 2, row k in cycle t_T − 13 + k. Cycle numbers elsewhere in this document
+refer to t_T.
+
+Alignment
+---------
+
+Every input lane has a deskew FIFO that is written with each valid word and
+read at one common read point. The lanes leave the FIFOs row-aligned. A word
+that arrives on the pins in cycle c can be read from cycle c + 2 onwards. The
+read delay a of a lane is the number of cycles from the arrival of a word on
+the pins to its read, less one, so that a lane with a = 1 is read as early as
+possible. The FIFO holds a word for a read delay of 1 to 9, which covers a skew
+of 8 cycles between lanes.
+
+The aligner has three states, shown in ``STATUS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - value
+     - meaning
+   * - idle
+     - 0
+     - after reset or a realign, waiting for the first enabled lane to receive
+       a good frame
+   * - collect
+     - 1
+     - waiting one tick for the other lanes
+   * - run
+     - 2
+     - reading one row per cycle, a frame every tick
+
+Start-up
+~~~~~~~~
+
+In idle no rows are read and no frames are sent. When the first enabled lane
+completes a good frame, the aligner enters collect for 16 cycles. At the end of
+collect it considers every enabled lane whose latest complete frame is good.
+Two such lanes agree when, once their frames are extrapolated at 16 cycles per
+tick to one common tick number, their word-0 arrival cycles differ by at most 8.
+The aligner takes the largest set of lanes that agree pairwise. Between sets of
+equal size it takes the one whose lowest lane number is lowest. The latest lane
+of the set becomes the read-point lane with a = 1, the other lanes of the set
+are in sync with their own delays, and every other lane is out of sync. The
+first tick read is the first tick whose word 0 arrives on the read-point lane
+after the end of collect, and its tick number is the set's. Start-up is bounded
+at 32 cycles after the first good frame.
+
+Running
+~~~~~~~
+
+In run the aligner reads one row per cycle and starts a tick every 16 cycles,
+whatever the lanes do. The aligner's tick number increases by one per tick,
+modulo 2^16, except where a tick number is adopted.
+
+Each tick every enabled in-sync lane is checked on the read side:
+
+* the word index of every word read equals the row, and every word read was
+  written for the current lap of the FIFO (a missing, repeated or stale word
+  fails this check),
+* the lane ID in word 4 equals the lane number,
+* the tick number in words 0 to 3 equals the aligner's tick number,
+* the CRC of the lane's frame matches.
+
+When a strict majority of the lanes that are in sync at the start of the tick
+shows the same tick number M, different from the aligner's, the aligner adopts
+M for this tick, the frame carries the adopted flag, and the count continues
+from M + 1. Only the lanes that disagree with the adopted number fail the
+tick-number check.
+
+A word-index, lap or tick-number failure is a slip. The lane goes out of sync
+at the end of the tick and its write side looks for the next word 0. A CRC
+failure or a lane-ID mismatch fails the tick but does not put the lane out of
+sync.
+
+Rejoin and stretch
+~~~~~~~~~~~~~~~~~~
+
+An out-of-sync, enabled lane rejoins at a tick boundary. Let x be the cycle in
+which its newest word 0 can first be read and r the cycle in which the aligner
+reads row 0 of a tick.
+
+* If r − 8 ≤ x ≤ r, the lane rejoins in that tick with a read delay of r − x + 1.
+* If r < x ≤ r + 8, the lane is late by d = x − r. At the next boundary the
+  aligner stretches the tick by d cycles, reading row 0 at r + 16 + d instead of
+  r + 16, and the lane rejoins there with a = 1, becoming the read-point lane.
+  The frame of that tick carries the stretched flag and ``STRETCHES`` counts
+  one.
+* A stretch is made only when every lane in sync would still have a read delay
+  of at most 9 afterwards. Otherwise the lane stays out of sync, ``SKEW_ERR`` of
+  the lane counts one, and the attempt is repeated with its next word 0.
+
+A lane that rejoins is checked like any other lane in that tick. When no lane is
+in sync, the lanes that rejoin set the tick number by the majority rule above,
+so a single lane that rejoins alone sets it and the frame is flagged adopted.
+
+The read point never moves earlier except at a realign, because that would cut
+a tick short. If the read-point lane dies, the latency stays counted from the
+cycle in which it would have presented word 15.
+
+Realign and lane enables
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writing 1 to ``CTRL.REALIGN`` returns the aligner to idle at the next tick
+boundary. Ticks already started complete and their frames are sent. Lane
+enables written in ``CTRL.LANE_EN`` take effect at the next tick boundary. A
+disabled lane fails every tick and is out of sync. A lane that is enabled again
+rejoins as above.
+
+Lane verdicts
+-------------
+
+For every tick the block forms one verdict bit per lane, set when the lane
+fails the tick. A lane fails when it is disabled, out of sync at the start of
+the tick, or fails any check listed under Running. The towers of a failing lane
+(columns 2k and 2k + 1) are zero for the whole tick: E, F and the saturation
+flag. The frame is never dropped. The verdicts appear in the status summary of
+the frame as the lane-fail mask, and the lanes out of sync at the start of the
+tick as the out-of-sync mask.
+
+Tower solver
+------------
+
+Every tower has four coefficients and two pedestals, held in a staging copy
+written over APB and an active copy used by the datapath.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - width
+     - format
+   * - aS, aC, bS, bC
+     - 14
+     - unsigned, 13 fraction bits (0 to 2 − 2^-13)
+   * - pedestal S, pedestal C
+     - 10
+     - unsigned integer
+
+For a tower with raw values S_raw and C_raw (15 bits each) the block computes
+
+* s = S_raw − pedestal S and c = C_raw − pedestal C, signed,
+* e = aS·s − aC·c and f = bC·c − bS·s, exactly, in units of 2^-13,
+* E = clamp(floor((e + 2^12) / 2^13), 0, 65535),
+* F = clamp(floor((f + 2^12) / 2^13), 0, E).
+
+E and F are 16 bits. The rounding is to nearest with halves rounded up. Only E
+and F are clamped, so noise below a pedestal stays negative in the solve. The
+saturation flag of a tower is set when S_raw or C_raw is 32767.
+
+Compared with a double-precision solve of the same integer inputs and the same
+programmed coefficients, clamped the same way, E and F are within 0.5 LSB
+before clamping, and the target is ±1 LSB.
+
+For a noise-free tower with true E and F, hS and hC, the inputs are
+S_raw = round(hS·E + (1 − hS)·F) + pedestal S and the same for C. With
+coefficients programmed as the nearest 14-bit values of the exact solution,
+each coefficient is within 2^-14 of it and each input within 0.5 of its exact
+value. The corrected E then satisfies
+
+  |E_out − E_true| ≤ 0.5·(aS + aC) + 2^-14·(|s| + |c|) + 0.5
+
+in LSB, whatever E_true, F_true/E_true (fem) and the pedestals are, as long as
+the result lies inside the E field.
+
+Until the first commit after reset every tower is zero (E, F and saturation),
+and frames show the configured bit clear.
+
+Commit and epoch
+~~~~~~~~~~~~~~~~
+
+Writing 1 to ``CTRL.COMMIT`` requests a commit. The commit copies the whole
+staging copy to the active copy in one cycle and increments the 8-bit
+coefficient epoch, which wraps. When the aligner is not in run, the copy is
+made at the end of the cycle after the request, with ``COMMIT_PENDING`` set in
+that cycle only. In run, the copy is made at the end of the cycle in which row
+15 of a tick enters the solver (t_T + 3), so every row of a tick uses one set.
+A request that completes on APB in cycle w ≤ t_T + 2 is copied at t_T + 3 and
+tick T + 1 is the first tick to use the new set. ``COMMIT_PENDING`` is set from
+the cycle after the request until the cycle of the copy.
+
+While a commit is pending, a write to the staging window and a write to
+``CTRL`` with ``COMMIT`` set wait with ``pready`` low. A waiting transfer
+completes in the copy cycle itself. The copy takes the staging contents from
+before that write, so the write lands in staging only and is carried by the
+next commit. Other transfers, including reads of the staging window, are not
+held.
+
+Every frame carries the epoch and the configured bit of the set that its tick
+used. The configured bit is set by the first commit after reset.
+
+Windows
+-------
+
+For a centre (r, c) with r and c from 2 to 13:
+
+* J(r, c) is the sum of E over the 5 × 5 towers with rows r − 2 to r + 2 and
+  columns c − 2 to c + 2 (21 bits),
+* G(r, c) is the sum of E over the 3 × 3 towers around (r, c) (20 bits),
+* F3(r, c) is the sum of F over the same 3 × 3 towers (20 bits),
+* the window's saturation flag is the OR of the saturation flags of its towers
+  (5 × 5 for a jet, 3 × 3 for an e/γ cluster).
+
+All sums are exact. A saturated tower contributes its clamped E and F. Windows
+never span two ticks.
+
+Candidates
+----------
+
+A core window is one with r and c from 3 to 12. A core window (r, c) is a jet
+when
+
+* J(r, c) ≥ ``JET_THR``, and
+* J(r, c) is greater than J of each earlier neighbour, (r − 1, c − 1),
+  (r − 1, c), (r − 1, c + 1) and (r, c − 1), and at least equal to J of each
+  later neighbour, (r, c + 1), (r + 1, c − 1), (r + 1, c) and (r + 1, c + 1).
+
+A core window is an e/γ cluster when G is a local maximum by the same rule,
+G(r, c) ≥ ``EG_THR``, and 256·F3(r, c) ≥ ``EM_CUT``·G(r, c). The cluster's
+isolation flag is set when J(r, c) − G(r, c) ≤ ``ISO_THR``.
+
+A plateau of equal sums whose windows form a rectangle yields exactly one
+maximum, its top-left window. A plateau of another shape follows the rule
+window by window and can yield more than one maximum. For example, three equal
+windows at (r + 1, c), (r, c + 1) and (r + 1, c + 2), with lower windows around
+them, make both (r + 1, c) and (r + 1, c + 2) maxima.
+
+H_T is the sum of J over every jet with J ≥ ``HT_THR``, not only the eight
+sent. It is 26 bits.
+
+Sort order
+~~~~~~~~~~
+
+Jets and e/γ clusters are each sorted by value (J or G) descending, then by
+lower row, then by lower column. The frame carries the first eight of each
+list. Unused places are zero, with the valid bit clear.
+
+Thresholds
+~~~~~~~~~~
+
+``JET_THR``, ``EG_THR``, ``EM_CUT``, ``ISO_THR`` and ``HT_THR`` are sampled
+together, whole, in cycle t_T + 8 and used for every candidate of tick T. A
+write that completes on APB in cycle w ≤ t_T + 7 applies from tick T, and a
+later write from tick T + 1.
+
+Region sums
+-----------
+
+Region E_T is the sum of E and electromagnetic E_T the sum of F over the 100
+core towers, after the towers of failing lanes are zeroed. Both are exact and
+23 bits wide. Neither saturates.
+
+Output frame
+------------
+
+The output lane uses the framing above with the word number as the word index.
+Words 0 to 7 carry the jets in sorted order and words 8 to 15 the e/γ clusters.
+
+Jet word k (k = 0 to 7):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 20:0
+     - J
+   * - 24:21
+     - row
+   * - 28:25
+     - column
+   * - 29
+     - saturation
+   * - 30
+     - valid
+   * - 31
+     - zero
+   * - 59:32
+     - summary field k
+
+Summary fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits of the summary field
+     - content
+   * - 0
+     - 22:0
+     - region E_T
+   * - 1
+     - 22:0
+     - electromagnetic E_T
+   * - 2
+     - 25:0
+     - H_T
+   * - 3
+     - 7:0
+     - lane-fail mask
+   * - 3
+     - 15:8
+     - out-of-sync mask at the start of the tick
+   * - 3
+     - 23:16
+     - coefficient epoch
+   * - 3
+     - 24
+     - configured
+   * - 3
+     - 25
+     - tick number adopted
+   * - 3
+     - 26
+     - read point stretched before this tick
+   * - 4 to 7
+     - all
+     - zero
+
+Unused bits of a summary field are zero.
+
+e/γ word 8 + k (k = 0 to 7):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 19:0
+     - G
+   * - 39:20
+     - F3
+   * - 43:40
+     - row
+   * - 47:44
+     - column
+   * - 48
+     - saturation
+   * - 49
+     - isolated
+   * - 50
+     - valid
+   * - 59:51
+     - zero
+
+In the build with ``EG_EN`` = 0 the payload of words 8 to 15 is zero.
+
+Output sideband: the tick number of the frame (the aligner's, adopted or
+counted), ``TX_LANE_ID`` and the output flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag bit
+     - meaning
+   * - 0
+     - lane error, some lane failed the tick
+   * - 1
+     - tick number adopted
+   * - 2
+     - read point stretched before this tick
+   * - 3
+     - unconfigured, no commit since reset
+   * - 11:4
+     - zero
+
+Registers
+---------
+
+Registers are 32 bits at word-aligned byte addresses. An access to an address
+that is not listed, or with ``paddr[1:0]`` not zero, completes with PSLVERR,
+writes nothing and reads zero. Writes to read-only registers are ignored
+without error. Reserved bits read zero. Every transfer completes with no wait
+state, except the waits of a pending commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x57560100
+     - identification
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - see fields
+     - bit 0 ``EG_EN``, bit 1 ``SPY_EN``, bits 15:8 latency (22)
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0x000000FF
+     - bits 7:0 ``LANE_EN``; bit 8 ``REALIGN``, bit 9 ``COMMIT`` and bit 10
+       ``COUNT_CLEAR`` act when written 1 and read 0
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - bits 1:0 aligner state, bits 15:8 in-sync mask, bits 23:16 epoch,
+       bit 24 ``COMMIT_PENDING``, bit 25 ``CONFIGURED``
+   * - 0x0010
+     - ``TX_LANE_ID``
+     - RW
+     - 0x8
+     - bits 3:0, lane ID sent on the output lane
+   * - 0x0020
+     - ``JET_THR``
+     - RW
+     - 1024
+     - bits 20:0
+   * - 0x0024
+     - ``EG_THR``
+     - RW
+     - 512
+     - bits 19:0
+   * - 0x0028
+     - ``EM_CUT``
+     - RW
+     - 192
+     - bits 7:0, t of the EM cut
+   * - 0x002C
+     - ``ISO_THR``
+     - RW
+     - 256
+     - bits 20:0
+   * - 0x0030
+     - ``HT_THR``
+     - RW
+     - 1024
+     - bits 20:0
+   * - 0x0040
+     - ``FRAMES_SENT``
+     - RO
+     - 0
+     - 32-bit counter of output frames
+   * - 0x0044
+     - ``ADOPTIONS``
+     - RO
+     - 0
+     - bits 15:0, ticks with an adopted tick number
+   * - 0x0048
+     - ``STRETCHES``
+     - RO
+     - 0
+     - bits 15:0, read-point stretches
+   * - 0x0050
+     - ``SPY_CTRL``
+     - RW
+     - 0
+     - bits 3:0 source, bits 6:4 frames − 1, bit 8 ``ARM`` acts when written 1
+       and reads 0, bit 16 ``BUSY`` (RO), bit 17 ``DONE`` (RO)
+   * - 0x0100 + 16k
+     - ``CRC_ERR[k]``
+     - RO
+     - 0
+     - bits 15:0
+   * - 0x0104 + 16k
+     - ``FRAMING_ERR[k]``
+     - RO
+     - 0
+     - bits 15:0
+   * - 0x0108 + 16k
+     - ``SLIP[k]``
+     - RO
+     - 0
+     - bits 15:0
+   * - 0x010C + 16k
+     - ``SKEW_ERR[k]``
+     - RO
+     - 0
+     - bits 15:0
+   * - 0x1000 + 256c + 16r
+     - ``COEF_A[r][c]``
+     - RW
+     - none
+     - staging aS in bits 13:0, aC in bits 29:16
+   * - 0x1004 + 256c + 16r
+     - ``COEF_B[r][c]``
+     - RW
+     - none
+     - staging bS in bits 13:0, bC in bits 29:16
+   * - 0x1008 + 256c + 16r
+     - ``PEDESTAL[r][c]``
+     - RW
+     - none
+     - staging pedestal S in bits 9:0, pedestal C in bits 25:16
+   * - 0x2000 + 16e
+     - ``SPY_LO[e]``
+     - RO
+     - none
+     - spy entry e, data bits 31:0
+   * - 0x2004 + 16e
+     - ``SPY_HI[e]``
+     - RO
+     - none
+     - spy entry e, data bits 63:32
+   * - 0x2008 + 16e
+     - ``SPY_SB[e]``
+     - RO
+     - none
+     - spy entry e, sideband nibble in bits 3:0
+
+k is the lane (0 to 7), r the row and c the column of a tower (0 to 15), and e
+a spy entry (0 to 127). The staging copy and the spy buffer are not reset.
+Their words at offset 0xC answer with PSLVERR.
+
+An APB write takes effect at the end of its access cycle, the cycle in which
+``psel``, ``penable`` and ``pready`` are high. A read returns the value that
+the register held at the end of the setup cycle.
+
+Counters
+~~~~~~~~
+
+All counters saturate at their largest value. Writing 1 to
+``CTRL.COUNT_CLEAR`` clears every counter at the end of the access cycle. An
+event in that same cycle is counted after the clear, so the counter reads 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counts one for
+   * - ``CRC_ERR[k]``
+     - each tick in which lane k is enabled and in sync and its CRC fails
+   * - ``FRAMING_ERR[k]``
+     - each tick in which lane k is enabled and in sync and fails the word-index,
+       lap or lane-ID check
+   * - ``SLIP[k]``
+     - each time lane k goes out of sync because of a slip
+   * - ``SKEW_ERR[k]``
+     - each refused rejoin of lane k
+   * - ``FRAMES_SENT``
+     - each output frame, at its word 0
+   * - ``ADOPTIONS``
+     - each tick with an adopted tick number
+   * - ``STRETCHES``
+     - each read-point stretch
+
+Spy buffer
+----------
+
+The spy buffer records up to eight consecutive frames of one stream into 128
+entries of 68 bits. ``SPY_CTRL.SOURCE`` selects the stream: 0 to 7 are the
+aligned words of input lanes 0 to 7 as read at the read point, and 8 is the
+output lane. Other values record nothing. Writing 1 to ``ARM`` sets ``BUSY``
+and clears ``DONE``. The capture starts with word 0 of the next frame of the
+stream, records 16·(frames − 1 + 1) words into entries 0 onwards, then clears
+``BUSY`` and sets ``DONE``. Entry e holds the e-th word captured, its data and
+its sideband nibble.
+
+While ``BUSY`` is set, a read of the spy window answers with PSLVERR. A write
+to ``ARM`` while ``BUSY`` is set restarts the capture. A read after ``DONE``
+returns the captured words. Entries past the last captured word hold older
+contents.
+
+Reset
+-----
+
+``rst_n`` asserts asynchronously. Its release is synchronized to ``clk``, and
+the block leaves reset on the second rising edge of ``clk`` after ``rst_n``
+rises. While reset is asserted or being released, no rx word is taken,
+``pready`` is low and ``tx_valid`` is low. An APB transfer or an rx word in the
+first cycle after the block has left reset is handled normally.
+
+Reset clears every register to its reset value, the aligner (to idle), every
+lane to out of sync, the counters, the epoch and the configured bit, the
+threshold copies, the sorters and the framer. The staging and active
+coefficient copies, the FIFOs, the hold and the spy buffer are data and keep or
+lose their contents. After reset no frame is sent until the aligner starts, and
+the first frame follows the start-up alignment. The block has one clock
+domain, so there is no partial reset.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - staging write and commit copy in one cycle
+     - the write lands in staging only
+   * - staging write or commit request while a commit is pending
+     - waits with ``pready`` low until the copy cycle
+   * - threshold write and the threshold sample of a tick
+     - a write completing in cycle w ≤ t_T + 7 applies from tick T
+   * - counter event and clear in one cycle
+     - cleared, then counted (reads 1)
+   * - spy capture and spy read
+     - the read answers with PSLVERR
+   * - ``ARM`` during a capture
+     - the capture restarts
+   * - APB access during reset
+     - held with ``pready`` low until the block leaves reset
+   * - APB access or rx word in the first cycle after reset
+     - handled normally
+   * - lane enable change and a tick
+     - applied at the next tick boundary
+   * - realign and a tick in progress
+     - the tick completes, then the aligner returns to idle

@@ -184,13 +184,23 @@ refer to t_T.
 Alignment
 ---------
 
-Every input lane has a deskew FIFO that is written with each valid word and
-read at one common read point. The lanes leave the FIFOs row-aligned. A word
-that arrives on the pins in cycle c can be read from cycle c + 2 onwards. The
-read delay a of a lane is the number of cycles from the arrival of a word on
-the pins to its read, less one, so that a lane with a = 1 is read as early as
-possible. The FIFO holds a word for a read delay of 1 to 9, which covers a skew
-of 8 cycles between lanes.
+Every input lane has a deskew FIFO of nine entries. Each word that arrives with
+``rx_valid`` high is written to the next entry in turn, so in cycle c the FIFO
+of a lane holds the last nine words that arrived on its pins up to cycle c − 2.
+The aligner reads one row per cycle from all FIFOs at one common read point, and
+the lanes leave the FIFOs row-aligned. The read delay a of a word is the number
+of cycles from its arrival on the pins to its read, less one. The smallest read
+delay is 1. A lane without gaps can be read with a read delay of up to 9, which
+covers a skew of 8 cycles between lanes.
+
+A lane in sync has a read position in its FIFO. When the lane joins, the read
+position is its newest word 0, and it moves on by one word in every cycle in
+which a row is read. The read of a row is good when the FIFO still holds the
+word at the read position, that is when the word has arrived and has not been
+overwritten, and its word index equals the row. Every entry carries a lap tag
+for this check, so a missing, repeated or stale word is never read as good. A
+gap on a lane delays its later words, and the lane stays in sync as long as each
+of them arrives in time to be read.
 
 The aligner has three states, shown in ``STATUS``.
 
@@ -202,102 +212,150 @@ The aligner has three states, shown in ``STATUS``.
      - meaning
    * - idle
      - 0
-     - after reset or a realign, waiting for the first enabled lane to receive
-       a good frame
+     - after reset or a realign, waiting for a good frame on an enabled lane
    * - collect
      - 1
-     - waiting one tick for the other lanes
+     - taking the lanes that start, until the first row is read
    * - run
      - 2
      - reading one row per cycle, a frame every tick
 
+In idle and collect no rows are read and no frames are sent.
+
 Start-up
 ~~~~~~~~
 
-In idle no rows are read and no frames are sent. When the first enabled lane
-completes a good frame, the aligner enters collect for 16 cycles. At the end of
-collect it considers every enabled lane whose latest complete frame is good.
-Two such lanes agree when, once their frames are extrapolated at 16 cycles per
-tick to one common tick number, their word-0 arrival cycles differ by at most 8.
-The aligner takes the largest set of lanes that agree pairwise. Between sets of
-equal size it takes the one whose lowest lane number is lowest. The latest lane
-of the set becomes the read-point lane with a = 1, the other lanes of the set
-are in sync with their own delays, and every other lane is out of sync. The
-first tick read is the first tick whose word 0 arrives on the read-point lane
-after the end of collect, and its tick number is the set's. Start-up is bounded
-at 32 cycles after the first good frame.
+A frame is good as defined under Lane framing. Let f be the cycle in which word
+15 arrives of the first good frame on an enabled lane, counting only frames whose
+word 15 arrives in cycle i − 2 or later when the aligner became idle in cycle i.
+The aligner enters collect in cycle f + 3. Every lane that has a good frame whose
+word 15 arrives in one of the cycles f to f + 15, and that is enabled two cycles
+after that word 15, takes part with that frame.
+
+Lanes i and j that take part, with frames of tick numbers N_i and N_j whose word
+15 arrived in cycles e_i and e_j, agree when (e_i − e_j) − 16·(N_i − N_j) lies
+between −8 and 8, with N_i − N_j taken modulo 2^16 in the range −2^15 to
+2^15 − 1. The aligner
+takes the largest set of lanes that agree pairwise. Between two sets of equal
+size it takes the one that holds the lowest-numbered lane in which they differ.
+The read-point lane L is the member of the set with the largest e − 16·N.
+
+The first tick read is tick N_L + 1 + m, for the smallest m ≥ 0 with
+e_L + 1 + 16·m ≥ f + 24. Its word 0 is due on the read-point lane in cycle
+e_L + 1 + 16·m, and its row 0 is read two cycles later, in cycle r. The aligner
+enters run in cycle r, which lies 26 to 41 cycles after f. In cycle r every
+member of the set that is enabled in cycle r − 1 joins, when its newest word 0
+arrived in one of the cycles r − 10 to r − 2, with the read delay that word has.
+Every other lane is out of sync. With static skew the read-point lane joins with
+read delay 1.
 
 Running
 ~~~~~~~
 
-In run the aligner reads one row per cycle and starts a tick every 16 cycles,
-whatever the lanes do. The aligner's tick number increases by one per tick,
-modulo 2^16, except where a tick number is adopted.
+Row 0 of tick T is read in cycle r_T = t_T − 13 and row k in cycle r_T + k. In
+run the aligner starts a tick every 16 cycles, whatever the lanes do, except
+after a stretch. Its tick number increases by one per tick, modulo 2^16, except
+where a tick number is adopted.
 
-Each tick every enabled in-sync lane is checked on the read side:
+Each tick every lane that is in sync at the start of the tick is checked:
 
-* the word index of every word read equals the row, and every word read was
-  written for the current lap of the FIFO (a missing, repeated or stale word
-  fails this check),
-* the lane ID in word 4 equals the lane number,
-* the tick number in words 0 to 3 equals the aligner's tick number,
-* the CRC of the lane's frame matches.
+* every one of its 16 reads is good,
+* the lane ID in the word read for row 4 equals the lane number,
+* the tick number in the words read for rows 0 to 3 equals the aligner's tick
+  number for the tick, after any adoption,
+* when all 16 reads are good, the CRC of the 16 words read matches.
 
-When a strict majority of the lanes that are in sync at the start of the tick
-shows the same tick number M, different from the aligner's, the aligner adopts
-M for this tick, the frame carries the adopted flag, and the count continues
-from M + 1. Only the lanes that disagree with the adopted number fail the
-tick-number check.
+A lane shows tick number M when its reads of rows 0 to 3 are good and carry M.
+When more than half of the lanes in sync at the start of the tick show the same
+M, and M differs from the aligner's count, the aligner adopts M for this tick.
+Lanes that show no tick number still count among the lanes in sync. The frame
+carries the adopted flag, and the count continues from M + 1. Only the lanes
+that disagree with the adopted number fail the tick-number check.
 
-A word-index, lap or tick-number failure is a slip. The lane goes out of sync
-at the end of the tick and its write side looks for the next word 0. A CRC
-failure or a lane-ID mismatch fails the tick but does not put the lane out of
-sync.
+A read that is not good, or a failed tick-number check, is a slip. The lane is
+out of sync from the end of the tick and for the whole of the next tick at
+least. A CRC failure or a lane-ID mismatch fails the tick but does not put the
+lane out of sync. The in-sync mask in ``STATUS`` drops a lane that slips or is
+disabled from cycle t_T + 3, and shows a lane that joins from the cycle after
+its row 0 is read.
 
 Rejoin and stretch
 ~~~~~~~~~~~~~~~~~~
 
-An out-of-sync, enabled lane rejoins at a tick boundary. Let x be the cycle in
-which its newest word 0 can first be read and r the cycle in which the aligner
-reads row 0 of a tick.
+A lane searches during tick T when it is enabled in T and was not in sync at the
+start of T. Only its newest word 0 counts. For a word 0 that arrives on the pins
+in cycle p, let x = p + 2 be the first cycle in which it can be read.
 
-* If r − 8 ≤ x ≤ r, the lane rejoins in that tick with a read delay of r − x + 1.
-* If r < x ≤ r + 8, the lane is late by d = x − r. At the next boundary the
-  aligner stretches the tick by d cycles, reading row 0 at r + 16 + d instead of
-  r + 16, and the lane rejoins there with a = 1, becoming the read-point lane.
-  The frame of that tick carries the stretched flag and ``STRETCHES`` counts
-  one.
-* A stretch is made only when every lane in sync would still have a read delay
-  of at most 9 afterwards. Otherwise the lane stays out of sync, ``SKEW_ERR`` of
-  the lane counts one, and the attempt is repeated with its next word 0.
+A lane that searched during T and is enabled in T + 1 joins at the start of
+T + 1, whose row 0 is read in cycle r', when its newest word 0 has
+r' − 8 ≤ x ≤ r'. Its read delay is then r' − x + 1. Here r' is r_T + 16, or
+later after a stretch, and a lane that was late in T joins only when its
+lateness was accepted.
 
-A lane that rejoins is checked like any other lane in that tick. When no lane is
-in sync, the lanes that rejoin set the tick number by the majority rule above,
-so a single lane that rejoins alone sets it and the frame is flagged adopted.
+A searching lane is late in T by d when its newest word 0 has x = r_T + d, with
+d from 1 to 7. With x = r_T + 8 the lane is late by 8 only when words 0 to 3 of
+that frame arrive in order by cycle r_T + 12 and carry the aligner's tick number
+of T. Otherwise that word 0 joins T + 1 with read delay 9 by the rule above.
+
+In the cycle in which row 15 of T is read, the aligner decides the stretch. Let
+n be the number of words of a lane in its FIFO that were written before that
+cycle and not read before it, the word of row 15 included. For a lane without
+gaps n equals its read delay. A lateness d is allowed when
+
+* every lane that stays in sync, that is in sync at the start of T, without a
+  slip in T and enabled in T + 1, has n + d ≤ 9, and
+* every lane that would join at r_T + 16 by the rule above would still have a
+  read delay of at most 9 when joining d cycles later.
+
+Each late lane that is enabled in T + 1 is accepted when its lateness is allowed
+and refused otherwise. A refused lane stays out of sync, ``SKEW_ERR`` of the lane
+counts one, and the lane is tried again with its next word 0. The stretch d is
+the largest accepted lateness. Row 0 of T + 1 is then read in cycle
+r_T + 16 + d instead of r_T + 16, every later row moves with it, and t_{T+1} is
+t_T + 16 + d. The frame of T + 1 carries the stretched flag, and ``STRETCHES``
+counts one. The accepted lanes join at that row 0, and a lane that is late by d
+joins with read delay 1 and becomes the read-point lane. When a realign ends the
+run with tick T, no lane is refused and no stretch is made.
+
+A lane that joins is checked like any other lane in that tick. When no lane is
+in sync, the cadence goes on, every lane fails and all towers are zero. The
+lanes that join then set the tick number by the majority rule above, so a single
+lane that joins alone sets it, and the frame is flagged adopted unless the
+number equals the count.
 
 The read point never moves earlier except at a realign, because that would cut
-a tick short. If the read-point lane dies, the latency stays counted from the
-cycle in which it would have presented word 15.
+a tick short. If the read-point lane dies, t_T stays the cycle in which it would
+have presented word 15.
 
 Realign and lane enables
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Writing 1 to ``CTRL.REALIGN`` returns the aligner to idle at the next tick
-boundary. Ticks already started complete and their frames are sent. Lane
-enables written in ``CTRL.LANE_EN`` take effect at the next tick boundary. A
-disabled lane fails every tick and is out of sync. A lane that is enabled again
-rejoins as above.
+Writing 1 to ``CTRL.REALIGN`` returns the aligner to idle. Let w be the access
+cycle of the write. When a row of tick T is read in cycle w, tick T completes
+with its frame and the aligner is idle from cycle t_T + 3. Otherwise, during a
+stretch, in idle or in collect, it is idle from cycle w + 1. Every lane is then
+out of sync, and start-up begins again.
+
+``LANE_EN`` reaches the aligner one cycle after the access cycle of its write.
+In run the aligner samples it in the cycle in which row 15 of tick T is read,
+and the value applies from tick T + 1, so a write whose access cycle is
+t_T + 1 or earlier applies from tick T + 1. In idle and collect the aligner uses
+the value of each cycle. A disabled lane fails every tick and is out of sync. A
+lane that is enabled again searches from its first enabled tick and joins as
+above.
 
 Lane verdicts
 -------------
 
 For every tick the block forms one verdict bit per lane, set when the lane
 fails the tick. A lane fails when it is disabled, out of sync at the start of
-the tick, or fails any check listed under Running. The towers of a failing lane
-(columns 2k and 2k + 1) are zero for the whole tick: E, F and the saturation
-flag. The frame is never dropped. The verdicts appear in the status summary of
-the frame as the lane-fail mask, and the lanes out of sync at the start of the
-tick as the out-of-sync mask.
+the tick, or fails any check listed under Running. A lane that joins at the
+start of a tick is in sync at its start. The towers of a failing lane (columns
+2k and 2k + 1) are zero for the whole tick: E, F and the saturation flag. The
+frame is never dropped. The verdicts appear in the status summary of the frame
+as the lane-fail mask, and the lanes not in sync at the start of the tick,
+disabled lanes included, as the out-of-sync mask. The lane counters under
+Counters count at most one event of each kind per lane and tick.
 
 Tower solver
 ------------
@@ -403,8 +461,8 @@ isolation flag is set when J(r, c) − G(r, c) ≤ ``ISO_THR``.
 A plateau of equal sums whose windows form a rectangle yields exactly one
 maximum, its top-left window. A plateau of another shape follows the rule
 window by window and can yield more than one maximum. For example, three equal
-windows at (r + 1, c), (r, c + 1) and (r + 1, c + 2), with lower windows around
-them, make both (r + 1, c) and (r + 1, c + 2) maxima.
+windows at (r, c), (r, c + 2) and (r + 1, c + 1), with lower windows around
+them, make both (r, c) and (r, c + 2) maxima.
 
 H_T is the sum of J over every jet with J ≥ ``HT_THR``, not only the eight
 sent. It is 26 bits.
@@ -707,14 +765,16 @@ event in that same cycle is counted after the clear, so the counter reads 1.
    * - counter
      - counts one for
    * - ``CRC_ERR[k]``
-     - each tick in which lane k is enabled and in sync and its CRC fails
+     - each tick at whose start lane k is in sync, in which all 16 reads of the
+       lane are good and its CRC fails
    * - ``FRAMING_ERR[k]``
-     - each tick in which lane k is enabled and in sync and fails the word-index,
-       lap or lane-ID check
+     - each tick at whose start lane k is in sync, in which a read of the lane
+       is not good or its lane ID does not match
    * - ``SLIP[k]``
-     - each time lane k goes out of sync because of a slip
+     - each tick at whose start lane k is in sync, in which a read of the lane
+       is not good or its tick-number check fails
    * - ``SKEW_ERR[k]``
-     - each refused rejoin of lane k
+     - each tick at whose end a late lane k is refused
    * - ``FRAMES_SENT``
      - each output frame, at its word 0
    * - ``ADOPTIONS``

@@ -56,8 +56,9 @@ module wv_framer_checker
     crc_good = crc == sent;
   end
 
+  // a reset that starts low in simulation has no falling edge, so its flops clear on the first clock
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !tx_valid && !framer_ctrl_frame_sent)
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !tx_valid && !framer_ctrl_frame_sent)
   else $error("framer sends during reset");
 
   a_latency :

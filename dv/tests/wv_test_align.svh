@@ -1,5 +1,6 @@
-// alignment at the top level: the receiver model of the unit bench follows the rx pins, and each tick it
-// reads sets the alignment fields of the environment's tick before that tick's frame comes out
+// The environment plans each tick before it is sent and has no rejoin or stretch rule, so the
+// receiver model of the unit bench follows the pins and corrects each tick's alignment fields at
+// t_T + 3, long before its frame is due.
 class wv_align_shadow;
   wv_env env;
   wv_rx_tb_pkg::wv_rx_model model;
@@ -104,7 +105,7 @@ class wv_align_shadow;
       slot.slip_event = slip_event;
       slot.skew_event = skew_pending;
       skew_pending = '0;
-      // the first tick of start-up stays as the environment left it, since the unit bench checks start-up
+      // the first tick keeps the environment's start-up rule, the unit bench checks start-up
       if (records > 1) slot.optional = 0;
       last_row0 = model.r_cur;
     end

@@ -92,12 +92,12 @@ endef
 $(foreach build,$(BUILDS),$(eval $(call verilator_build_rule,$(build))))
 
 # plusargs of every run, the last for the bench's APB host
-run_plusargs = +test=$(1) +seed=$(2) +wv_regs=$(CURDIR)/sw/wv_regs.h
+run_plusargs = +test=$(1) +seed=$(2) +wv_regs=$(CURDIR)/sw/wv_regs.h +vectors=$(CURDIR)/$(BUILD_DIR)/vectors
 
 verilator_prerequisites = $(call verilator_dir,$(1),$(3))/status
 verilator_command = --build-status $(call verilator_dir,$(1),$(3))/status -- \
 	$(call verilator_dir,$(1),$(3))/Vtb $(call run_plusargs,$(2),$(5)) \
-	+verilator+rand+reset+2 +verilator+seed+$(5)
+	+verilator+rand+reset+2 +verilator+seed+$(5) +verilator+error+limit+1000
 
 sim_prerequisites = $(SOURCES)
 sim_command = -- $(call sim_run,$(bench_params_$(3)) -f $(call rtl_list,$(3)) -f dv/$(1).f,$(5),\

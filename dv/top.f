@@ -9,4 +9,5 @@ dv/checkers/wv_ctrl_checker.sv
 dv/checkers/wv_top_port_checker.sv
 dv/env/wv_dv_if.sv
 dv/env/wv_dv_pkg.sv
+dv/unit/rx/wv_rx_tb_pkg.sv
 dv/tb/wv_tb.sv

@@ -16,3 +16,4 @@
 `include "wv_test_spy.svh"
 `include "wv_test_unmapped.svh"
 `include "wv_test_shower.svh"
+`include "wv_test_align.svh"

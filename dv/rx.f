@@ -1,0 +1,5 @@
++incdir+dv/unit/rx
+dv/checkers/wv_link_rx_checker.sv
+dv/checkers/wv_link_rx_port_checker.sv
+dv/unit/rx/wv_rx_tb_pkg.sv
+dv/unit/rx/wv_rx_tb.sv

@@ -19,7 +19,8 @@ Clock and ports
 
 The block runs on one clock, ``clk``, nominally 425 MHz. A tick is 16 cycles.
 All inputs are sampled and all outputs are driven on the rising edge of
-``clk``. Every output is driven from a register.
+``clk``. Every output is driven from registers, with no combinational path
+from an input.
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +108,9 @@ Build options
    * - ``EG_EN``
      - 1
      - No e/γ windows, candidates or sorter. Output words 8 to 15 carry a zero
-       payload. F and the electromagnetic E_T sum stay.
+       payload. F and the electromagnetic E_T sum stay. ``EG_THR``,
+       ``EM_CUT`` and ``ISO_THR`` stay readable and writable but have no
+       effect.
    * - ``SPY_EN``
      - 1
      - No spy buffer. ``SPY_CTRL`` and the spy window answer with PSLVERR.
@@ -384,8 +387,11 @@ For a tower with raw values S_raw and C_raw (15 bits each) the block computes
 * F = clamp(floor((f + 2^12) / 2^13), 0, E).
 
 E and F are 16 bits. The rounding is to nearest with halves rounded up. Only E
-and F are clamped, so noise below a pedestal stays negative in the solve. The
-saturation flag of a tower is set when S_raw or C_raw is 32767.
+and F are clamped, so noise below a pedestal stays negative in the solve.
+Because s is at most 32767 and aS is below 2, aS·s stays below 65531, and E
+reaches its upper clamp only through a negative c (C_raw below its pedestal)
+with a large aC. The saturation flag of a tower is set when S_raw or C_raw is
+32767.
 
 Compared with a double-precision solve of the same integer inputs and the same
 programmed coefficients, clamped the same way, E and F are within 0.5 LSB
@@ -395,12 +401,19 @@ For a noise-free tower with true E and F, hS and hC, the inputs are
 S_raw = round(hS·E + (1 − hS)·F) + pedestal S and the same for C. With
 coefficients programmed as the nearest 14-bit values of the exact solution,
 each coefficient is within 2^-14 of it and each input within 0.5 of its exact
-value. The corrected E then satisfies
+value. The corrected E and F then satisfy, in LSB,
 
-  |E_out − E_true| ≤ 0.5·(aS + aC) + 2^-14·(|s| + |c|) + 0.5
+.. code-block:: text
 
-in LSB, whatever E_true, F_true/E_true (fem) and the pedestals are, as long as
-the result lies inside the E field.
+   abs(E_out − E_true) ≤ 0.5·(aS + aC) + 2^-14·(abs(s) + abs(c)) + 0.5
+   abs(F_out − F_true) ≤ 0.5·(bS + bC) + 2^-14·(abs(s) + abs(c)) + 0.5
+
+where s and c are the pedestal-subtracted inputs, and each sum of two
+coefficients is taken with the exact or with the programmed values, whichever
+gives the larger bound. Because F is clamped to E, F may also differ from
+F_true by up to the E bound when that is larger. The bounds hold whatever
+E_true, F_true/E_true (fem) and the pedestals are, as long as the result lies
+inside the E field.
 
 Until the first commit after reset every tower is zero (E, F and saturation),
 and frames show the configured bit clear.
@@ -408,25 +421,38 @@ and frames show the configured bit clear.
 Commit and epoch
 ~~~~~~~~~~~~~~~~
 
-Writing 1 to ``CTRL.COMMIT`` requests a commit. The commit copies the whole
-staging copy to the active copy in one cycle and increments the 8-bit
-coefficient epoch, which wraps. When the aligner is not in run, the copy is
-made at the end of the cycle after the request, with ``COMMIT_PENDING`` set in
-that cycle only. In run, the copy is made at the end of the cycle in which row
-15 of a tick enters the solver (t_T + 3), so every row of a tick uses one set.
-A request that completes on APB in cycle w ≤ t_T + 2 is copied at t_T + 3 and
-tick T + 1 is the first tick to use the new set. ``COMMIT_PENDING`` is set from
-the cycle after the request until the cycle of the copy.
+Writing 1 to ``CTRL.COMMIT`` requests a commit, and the request is made in the
+access cycle in which the write completes. The commit copies the whole staging
+copy to the active copy at the end of one cycle, the copy cycle, increments
+the 8-bit coefficient epoch, which wraps, and sets the configured bit.
 
-While a commit is pending, a write to the staging window and a write to
-``CTRL`` with ``COMMIT`` set wait with ``pready`` low. A waiting transfer
-completes in the copy cycle itself. The copy takes the staging contents from
-before that write, so the write lands in staging only and is carried by the
-next commit. Other transfers, including reads of the staging window, are not
-held.
+In run, the copy is made at the end of the cycle in which row 15 of a tick
+enters the solver (t_T + 3), so every row of a tick uses one set. A request
+made in cycle w ≤ t_T + 2 is copied at t_T + 3, and tick T + 1 is the first
+tick to use the new set. A request that is still pending when the aligner
+enters run waits for row 15 of the first tick read, so it can stay pending for
+more than one tick.
+
+When the aligner is not in run and no row of a tick enters the solver, the
+copy is made at the end of the cycle after the request. A tick whose last rows
+still enter the solver after the aligner has left run holds the copy back until
+its row 15.
+
+``COMMIT_PENDING`` is set from the cycle after the request up to and including
+the copy cycle. ``STATUS`` shows the new epoch and ``CONFIGURED`` from the
+cycle after the copy.
+
+A staging write or a ``CTRL`` write with ``COMMIT`` set whose first access
+cycle falls while a commit is pending, before the copy cycle, waits with
+``pready`` low and completes in the copy cycle. The copy takes the staging
+contents from before a write in the copy cycle, so that write lands in staging
+only and is carried by the next commit. A commit request that completes in the
+copy cycle is treated as made in the cycle after it, and ``COMMIT_PENDING``
+stays set in between. Other transfers, including reads of the staging window,
+are not held.
 
 Every frame carries the epoch and the configured bit of the set that its tick
-used. The configured bit is set by the first commit after reset.
+used.
 
 Windows
 -------
@@ -494,6 +520,7 @@ Output frame
 
 The output lane uses the framing above with the word number as the word index.
 Words 0 to 7 carry the jets in sorted order and words 8 to 15 the e/γ clusters.
+While ``tx_valid`` is low, ``tx_data`` and ``tx_sideband`` carry no meaning.
 
 Jet word k (k = 0 to 7):
 
@@ -585,7 +612,10 @@ e/γ word 8 + k (k = 0 to 7):
 In the build with ``EG_EN`` = 0 the payload of words 8 to 15 is zero.
 
 Output sideband: the tick number of the frame (the aligner's, adopted or
-counted), ``TX_LANE_ID`` and the output flags.
+counted), ``TX_LANE_ID`` and the output flags. The frame of tick T is built in
+cycle t_T + 21 with the ``TX_LANE_ID`` value of that cycle, which goes into
+word 4 and the CRC. A write that completes on APB in cycle w ≤ t_T + 20
+applies from the frame of tick T, and a later write from tick T + 1.
 
 .. list-table::
    :header-rows: 1
@@ -608,9 +638,11 @@ Registers
 
 Registers are 32 bits at word-aligned byte addresses. An access to an address
 that is not listed, or with ``paddr[1:0]`` not zero, completes with PSLVERR,
-writes nothing and reads zero. Writes to read-only registers are ignored
-without error. Reserved bits read zero. Every transfer completes with no wait
-state, except the waits of a pending commit.
+writes nothing and reads zero. A write to a read-only register, the counters
+and the spy window included, completes without error and changes nothing. A
+write transfer returns zero read data. Reserved bits read zero. Every transfer
+completes with no wait state, except the waits of a pending commit and a
+transfer that spans reset.
 
 .. list-table::
    :header-rows: 1
@@ -691,8 +723,9 @@ state, except the waits of a pending commit.
      - ``SPY_CTRL``
      - RW
      - 0
-     - bits 3:0 source, bits 6:4 frames − 1, bit 8 ``ARM`` acts when written 1
-       and reads 0, bit 16 ``BUSY`` (RO), bit 17 ``DONE`` (RO)
+     - bits 3:0 ``SOURCE``, bits 6:4 ``FRAMES`` (number of frames less one),
+       bit 8 ``ARM`` acts when written 1 and reads 0, bit 16 ``BUSY`` (RO),
+       bit 17 ``DONE`` (RO)
    * - 0x0100 + 16k
      - ``CRC_ERR[k]``
      - RO
@@ -750,14 +783,20 @@ Their words at offset 0xC answer with PSLVERR.
 
 An APB write takes effect at the end of its access cycle, the cycle in which
 ``psel``, ``penable`` and ``pready`` are high. A read returns the value that
-the register held at the end of the setup cycle.
+the register holds during the setup cycle, so an update made at the end of the
+setup cycle is not seen.
 
 Counters
 ~~~~~~~~
 
-All counters saturate at their largest value. Writing 1 to
-``CTRL.COUNT_CLEAR`` clears every counter at the end of the access cycle. An
-event in that same cycle is counted after the clear, so the counter reads 1.
+All counters saturate at their largest value. The events of tick T are
+counted at the end of cycle t_T + 3: its lane events, its adoption, and a
+stretch made before tick T + 1. ``FRAMES_SENT`` counts at the end of the cycle
+in which word 0 of a frame is on ``tx_data``.
+
+Writing 1 to ``CTRL.COUNT_CLEAR`` clears every counter at the end of the access
+cycle. An event counted at the end of that same cycle is counted after the
+clear, so the counter reads 1.
 
 .. list-table::
    :header-rows: 1
@@ -776,28 +815,35 @@ event in that same cycle is counted after the clear, so the counter reads 1.
    * - ``SKEW_ERR[k]``
      - each tick at whose end a late lane k is refused
    * - ``FRAMES_SENT``
-     - each output frame, at its word 0
+     - each output frame
    * - ``ADOPTIONS``
      - each tick with an adopted tick number
    * - ``STRETCHES``
-     - each read-point stretch
+     - each stretch of the read point
 
 Spy buffer
 ----------
 
 The spy buffer records up to eight consecutive frames of one stream into 128
-entries of 68 bits. ``SPY_CTRL.SOURCE`` selects the stream: 0 to 7 are the
-aligned words of input lanes 0 to 7 as read at the read point, and 8 is the
-output lane. Other values record nothing. Writing 1 to ``ARM`` sets ``BUSY``
-and clears ``DONE``. The capture starts with word 0 of the next frame of the
-stream, records 16·(frames − 1 + 1) words into entries 0 onwards, then clears
-``BUSY`` and sets ``DONE``. Entry e holds the e-th word captured, its data and
-its sideband nibble.
+entries of 68 bits. ``SPY_CTRL.SOURCE`` selects the stream. Sources 0 to 7 are
+the aligned words of input lanes 0 to 7, each row presented in the cycle after
+it is read at the read point (row k of tick T in cycle t_T − 12 + k). Source 8
+is the output lane, each word presented while it is on ``tx_data``. Sources 9
+to 15 select no stream.
 
-While ``BUSY`` is set, a read of the spy window answers with PSLVERR. A write
-to ``ARM`` while ``BUSY`` is set restarts the capture. A read after ``DONE``
-returns the captured words. Entries past the last captured word hold older
-contents.
+A ``SPY_CTRL`` write with ``ARM`` set sets ``BUSY``, clears ``DONE`` and starts
+a capture with the ``SOURCE`` and ``FRAMES`` written with it. The capture
+starts with the first word 0 that the stream presents after the access cycle of
+that write, records 16·(``FRAMES`` + 1) words into entries 0 onwards, then
+clears ``BUSY`` and sets ``DONE``. Entry e holds the e-th word captured, its
+data and its sideband nibble. A source that selects no stream records nothing
+and leaves ``BUSY`` set until the next ``ARM``.
+
+A ``SPY_CTRL`` write without ``ARM`` changes the register and its read-back but
+not a capture in progress. A write with ``ARM`` while ``BUSY`` is set restarts
+the capture from entry 0. While ``BUSY`` is set, a read of the spy window
+answers with PSLVERR. A read after ``DONE`` returns the captured words. Entries
+past the last captured word hold older contents.
 
 Reset
 -----
@@ -805,8 +851,12 @@ Reset
 ``rst_n`` asserts asynchronously. Its release is synchronized to ``clk``, and
 the block leaves reset on the second rising edge of ``clk`` after ``rst_n``
 rises. While reset is asserted or being released, no rx word is taken,
-``pready`` is low and ``tx_valid`` is low. An APB transfer or an rx word in the
-first cycle after the block has left reset is handled normally.
+``pready`` is low and ``tx_valid`` is low. The first cycle after the block has
+left reset is handled normally. An rx word in it is taken, and a transfer whose
+setup cycle it is completes in the next cycle. A transfer that is still open
+when the block leaves reset takes that first cycle as its setup cycle, so it
+completes in the second cycle after the block has left reset, and a read
+returns the value of that first cycle.
 
 Reset clears every register to its reset value, the aligner (to idle), every
 lane to out of sync, the counters, the epoch and the configured bit, the
@@ -819,28 +869,68 @@ domain, so there is no partial reset.
 Where requests meet
 -------------------
 
+Each outcome is given with its timing in the section named.
+
 .. list-table::
    :header-rows: 1
 
    * - requests
      - outcome
+     - section
+   * - commit request and a tick in progress
+     - every row of the tick uses one set
+     - Commit and epoch
+   * - commit request pending when the aligner enters run
+     - copied with row 15 of the first tick read
+     - Commit and epoch
    * - staging write and commit copy in one cycle
      - the write lands in staging only
+     - Commit and epoch
    * - staging write or commit request while a commit is pending
      - waits with ``pready`` low until the copy cycle
+     - Commit and epoch
+   * - commit request completing in the copy cycle
+     - treated as made in the next cycle
+     - Commit and epoch
    * - threshold write and the threshold sample of a tick
-     - a write completing in cycle w ≤ t_T + 7 applies from tick T
+     - the write applies from the next tick sampled
+     - Thresholds
+   * - ``TX_LANE_ID`` write and a frame
+     - the write applies from the next frame built
+     - Output frame
+   * - register update and a read
+     - the read returns the value of its setup cycle
+     - Registers
    * - counter event and clear in one cycle
      - cleared, then counted (reads 1)
-   * - spy capture and spy read
+     - Counters
+   * - spy capture and a spy read
      - the read answers with PSLVERR
+     - Spy buffer
+   * - spy capture and a write to the spy window
+     - completes without error and changes nothing
+     - Registers
+   * - spy capture and a ``SPY_CTRL`` write without ``ARM``
+     - the register changes, the capture does not
+     - Spy buffer
    * - ``ARM`` during a capture
-     - the capture restarts
-   * - APB access during reset
-     - held with ``pready`` low until the block leaves reset
-   * - APB access or rx word in the first cycle after reset
+     - the capture restarts with the source and length written
+     - Spy buffer
+   * - ``ARM`` and a word 0 in its access cycle
+     - that word 0 is not recorded
+     - Spy buffer
+   * - APB transfer that spans reset
+     - held with ``pready`` low, completes in the second cycle after reset
+     - Reset
+   * - APB setup cycle or rx word in the first cycle after reset
      - handled normally
+     - Reset
    * - lane enable change and a tick
-     - applied at the next tick boundary
+     - in run, applied from the tick after the row 15 read that samples it
+     - Realign and lane enables
    * - realign and a tick in progress
-     - the tick completes, then the aligner returns to idle
+     - the tick completes with its frame, then the aligner returns to idle
+     - Realign and lane enables
+   * - realign during a stretch, in idle or in collect
+     - idle from the next cycle
+     - Realign and lane enables

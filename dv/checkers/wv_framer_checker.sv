@@ -57,8 +57,14 @@ module wv_framer_checker
   end
 
   // a reset that starts low in simulation has no falling edge, so its flops clear on the first clock
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !tx_valid && !framer_ctrl_frame_sent)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !tx_valid && !framer_ctrl_frame_sent)
   else $error("framer sends during reset");
 
   a_latency :

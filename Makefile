@@ -8,7 +8,8 @@ endif
 
 TOP := wv_top
 BUILDS := default stripped
-rtl_list = rtl/wv_$(1).f
+RTL_DIR ?= rtl
+rtl_list = $(RTL_DIR)/wv_$(1).f
 
 # parameters of wv_top, and of the top-level bench in the stripped build
 top_params_default := -GEG_EN=1 -GSPY_EN=1
@@ -65,6 +66,7 @@ $(ELAB_RUNS): elab-%:
 # make fragments of the testbench add the files that the runs read to TEST_INPUTS
 TEST_INPUTS :=
 include $(wildcard dv/*/*.mk)
+include scripts/mutants.mk
 
 TEST_LIST := dv/tests.list
 KNOWN_FAILURES := dv/known_failures.list

@@ -94,7 +94,7 @@ endef
 $(foreach build,$(BUILDS),$(eval $(call verilator_build_rule,$(build))))
 
 # plusargs of every run, the last for the bench's APB host
-run_plusargs = +test=$(1) +seed=$(2) +wv_regs=$(CURDIR)/sw/wv_regs.h +vectors=$(CURDIR)/$(BUILD_DIR)/vectors
+run_plusargs = +test=$(1) +seed=$(2) +wv_regs=$(CURDIR)/sw/wv_regs.h +vectors=$(abspath $(BUILD_DIR))/vectors
 
 verilator_prerequisites = $(call verilator_dir,$(1),$(3))/status
 verilator_command = --build-status $(call verilator_dir,$(1),$(3))/status -- \

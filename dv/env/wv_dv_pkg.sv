@@ -31,10 +31,9 @@ package wv_dv_pkg;
   localparam int THRESHOLD_LAST_WRITE = 7;
   localparam int ROW0_READ = -13;
 
-  // Collect lasts 16 cycles from the first good frame, and the cycle in which that frame counts as complete is
-  // open. A tick whose word 0 reaches the read-point lane up to 18 cycles after word 15 of that frame may be read
-  // or skipped, and every later one must be read.
-  localparam int COLLECT_END = 18;
+  // the first tick read is the first whose word 0 is due on the read-point lane in cycle f + 24 or later, where
+  // f is the cycle of word 15 of the first good frame
+  localparam int COLLECT_END = 24;
 
   // no cycle is fixed for a lane counter event, so it is taken at t_T + 3
   localparam int LANE_EVENT_DELAY = 3;
@@ -1862,6 +1861,9 @@ package wv_dv_pkg;
     bit [7:0] lane_in_sync;
     bit starting;
     longint first_good;
+    bit [7:0] startup_set;
+    longint startup_word0;
+    bit [15:0] startup_tick;
     wv_slot last_slot;
     int slot_count;
     longint reset_release;
@@ -1968,6 +1970,7 @@ package wv_dv_pkg;
       draining = 0;
       starting = 1;
       first_good = -1;
+      startup_set = '0;
       model.idle_since_reset = 0;
     endfunction
 
@@ -2032,18 +2035,34 @@ package wv_dv_pkg;
       end
       next_word0 += 16;
 
+      // start-up: the ticks before the first one read are skipped and never expected
+      if (starting) begin
+        bit skip = 1;
+        if (first_good < 0) choose_startup_set(slot, shown, good);
+        else if (startup_word0 < first_good + COLLECT_END) begin
+          startup_word0 += 16;
+          startup_tick++;
+        end else skip = 0;
+        if (skip) begin
+          slot.dropped = 1;
+          slot.tick = tick;
+          stim.slot = slot;
+          return;
+        end
+        starting = 0;
+        lane_in_sync = startup_set & model.lane_enable_at(startup_word0 + 1);
+        note($sformatf(
+             "start-up: first good frame complete in cycle %0d, tick %0d (word 0 in cycle %0d) read first",
+             first_good,
+             startup_tick,
+             startup_word0
+             ));
+      end
+
       // read point and verdicts
       if (last_slot == null) begin
-        enabled = model.lane_enable_at(cycle);
-        if (starting) lane_in_sync = enabled & good;
-        slot.t_cycle = -1;
-        for (int k = 0; k < LANES; k++) begin
-          if (lane_in_sync[k] && slot.word15[k] > slot.t_cycle) slot.t_cycle = slot.word15[k];
-          if (good[k] && enabled[k] && (first_good < 0 || slot.word15[k] < first_good)) begin
-            first_good = slot.word15[k];
-          end
-        end
-        aligner_tick = tick;
+        slot.t_cycle = startup_word0 + 15;
+        aligner_tick = startup_tick;
       end else begin
         slot.t_cycle = last_slot.t_cycle + 16 + stim.stretch;
         aligner_tick = last_slot.tick + 1;
@@ -2095,24 +2114,64 @@ package wv_dv_pkg;
           slot.slip_event[k] = 1;
         end
       end
-      lane_in_sync  = lane_in_sync & ~slot.slip_event;
+      lane_in_sync = lane_in_sync & ~slot.slip_event;
 
-      // start-up: ticks whose word 0 reaches the read point before collect surely ended may be skipped
       slot.optional = 0;
-      if (starting) begin
-        if (first_good >= 0 && slot.t_cycle - 15 > first_good + COLLECT_END) begin
-          starting = 0;
-          note($sformatf(
-               "start-up: first good frame complete in cycle %0d, tick %0d (word 0 in cycle %0d) must be read",
-               first_good,
-               slot.tick,
-               slot.t_cycle - 15
-               ));
-        end else slot.optional = 1;
-      end
       last_slot = slot;
       stim.slot = slot;
       model.add_slot(slot);
+    endfunction
+
+    // f, the largest set of lanes whose frames agree and its latest lane, from the first tick with a good frame
+    function void choose_startup_set(wv_slot slot, bit [15:0] shown[LANES], bit [7:0] good);
+      bit [7:0] taking = '0;
+      bit [7:0] enabled;
+      longint placed[LANES];
+      int reference = -1;
+      int best_size = 0;
+      int read_point = -1;
+      for (int k = 0; k < LANES; k++) begin
+        enabled = model.lane_enable_at(slot.word15[k] + 2);
+        if (!good[k] || !enabled[k]) continue;
+        taking[k] = 1;
+        if (reference < 0) reference = k;
+        if (first_good < 0 || slot.word15[k] < first_good) first_good = slot.word15[k];
+      end
+      if (reference < 0) return;
+      for (int k = 0; k < LANES; k++) begin
+        if (taking[k])
+          placed[k] = slot.word15[k] - 16 * longint'($signed(shown[k] - shown[reference]));
+      end
+      startup_set = '0;
+      for (int mask = 1; mask < 256; mask++) begin
+        longint low = 0;
+        longint high = 0;
+        int size = 0;
+        if ((8'(mask) & ~taking) != 0) continue;
+        for (int k = 0; k < LANES; k++) begin
+          if (!mask[k]) continue;
+          if (size == 0 || placed[k] < low) low = placed[k];
+          if (size == 0 || placed[k] > high) high = placed[k];
+          size++;
+        end
+        if (high - low > 8) continue;
+        if (size > best_size) begin
+          best_size   = size;
+          startup_set = 8'(mask);
+        end else if (size == best_size) begin
+          for (int k = 0; k < LANES; k++) begin
+            if (mask[k] != startup_set[k]) begin
+              if (mask[k]) startup_set = 8'(mask);
+              break;
+            end
+          end
+        end
+      end
+      for (int k = 0; k < LANES; k++) begin
+        if (startup_set[k] && (read_point < 0 || placed[k] > placed[read_point])) read_point = k;
+      end
+      startup_word0 = slot.word15[read_point] + 1;
+      startup_tick  = shown[read_point] + 1;
     endfunction
 
     // no new ticks after the queued ones

@@ -36,15 +36,24 @@ class wv_align_shadow;
     end
   endtask
 
+  // the next slot sent with the most of the word 0s read, since a lane a whole tick late matches the one before
   function wv_slot find_slot();
+    wv_slot best;
+    int best_count = 0;
     foreach (env.model.slots[i]) begin
+      int count = 0;
+      if (env.model.slots[i].index <= last_index) continue;
       for (int k = 0; k < LANES; k++) begin
         if (model.insync_start[k] && model.read_present[k][0]
-            && env.model.slots[i].word0[k] == model.read_arrival[k][0]) begin
-          return env.model.slots[i];
-        end
+            && env.model.slots[i].word0[k] == model.read_arrival[k][0])
+          count++;
+      end
+      if (count > best_count) begin
+        best = env.model.slots[i];
+        best_count = count;
       end
     end
+    if (best != null) return best;
     foreach (env.model.slots[i])
     if (env.model.slots[i].index == last_index + 1) return env.model.slots[i];
     return null;
@@ -61,7 +70,8 @@ class wv_align_shadow;
       pins[k].data = env.vif.rx_data[k];
       pins[k].sideband = env.vif.rx_sideband[k];
     end
-    model.step(cycle, pins, 8'hFF, 1'b0);
+    // LANE_EN reaches the aligner one cycle after the access cycle of its write
+    model.step(cycle, pins, env.model.lane_enable_at(cycle - 1), 1'b0);
 
     while (model.events.size() > 0) begin
       wv_rx_tb_pkg::expected_event_t item = model.events.pop_front();
@@ -105,8 +115,6 @@ class wv_align_shadow;
       slot.slip_event = slip_event;
       slot.skew_event = skew_pending;
       skew_pending = '0;
-      // the first tick keeps the environment's start-up rule, the unit bench checks start-up
-      if (records > 1) slot.optional = 0;
       last_row0 = model.r_cur;
     end
   endfunction
@@ -391,13 +399,184 @@ class wv_test_align_gaps extends wv_align_test;
   endtask
 endclass
 
+// three lanes late in one tick: all accepted, then one refused because an on-time lane would overflow
+class wv_test_align_several_late extends wv_align_test;
+  function new();
+    super.new("align_several_late");
+  endfunction
+
+  task late_lanes(int skews[LANES], int late[LANES]);
+    wv_stim stims[$];
+    begin_run(skews);
+    env.start_traffic(16'(env.rng.below(65536)));
+    for (int i = 0; i < 16; i++) begin
+      wv_stim stim = stim_with(-1, null);
+      if (i >= 5) foreach (late[k]) if (late[k] > 0) stim.fault[k] = delay_fault(late[k]);
+      stims.push_back(stim);
+    end
+    play(stims);
+    settle();
+  endtask
+
+  virtual task body();
+    int skews[LANES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int late [LANES] = '{0, 2, 0, 0, 5, 0, 7, 0};
+    late_lanes(skews, late);
+    expect_model(shadow.model.n_stretch == 1 && shadow.model.stretch_sizes[0] == 7,
+                 "one stretch by 7");
+    expect_model(shadow.model.in_sync[6] && shadow.model.delay[6] == 1, "lane 6 is the read point");
+    expect_model(shadow.model.in_sync[4] && shadow.model.delay[4] == 3, "lane 4 at read delay 3");
+    expect_model(shadow.model.in_sync[1] && shadow.model.delay[1] == 6, "lane 1 at read delay 6");
+    end_run();
+
+    skews = '{0, 3, 3, 3, 3, 3, 3, 3};
+    late  = '{0, 0, 2, 0, 0, 5, 0, 7};
+    late_lanes(skews, late);
+    expect_model(shadow.model.n_stretch == 1 && shadow.model.stretch_sizes[0] == 5,
+                 "one stretch by 5");
+    expect_model(shadow.model.n_skew >= 3 && !shadow.model.in_sync[7], "lane 7 refused");
+    expect_model(shadow.model.in_sync[5] && shadow.model.delay[5] == 1, "lane 5 is the read point");
+    end_run();
+  endtask
+endclass
+
+// a word 0 readable exactly 8 cycles after row 0 is late only when words 0 to 3 are in time and match
+class wv_test_align_exact8 extends wv_align_test;
+  function new();
+    super.new("align_exact8");
+  endfunction
+
+  virtual task body();
+    int skews[LANES];
+    wv_stim stims[$];
+    wv_lane_fault fault;
+
+    // lane 0 eight cycles early slips once and joins again with read delay 9
+    skews = '{0, 8, 8, 8, 8, 8, 8, 8};
+    begin_run(skews);
+    env.start_traffic(16'(env.rng.below(65536)));
+    for (int i = 0; i < 14; i++) stims.push_back(stim_with(i == 5 ? 0 : -1, offset_fault(3)));
+    play(stims);
+    settle();
+    expect_model(shadow.model.n_slip == 1 && shadow.model.n_stretch == 0, "one slip, no stretch");
+    expect_model(shadow.model.in_sync[0] && shadow.model.delay[0] == 9, "lane 0 at read delay 9");
+    end_run();
+
+    // lane 3 eight cycles late with words 0 to 3 spread to r + 13, then a whole tick late
+    foreach (skews[k]) skews[k] = 0;
+    begin_run(skews);
+
+    // every tick carries the same towers, so lane 3 a tick behind gives the expected towers
+    env.template = new();
+    env.template.fill_sparse(env.rng, 1200, 12, 30000);
+    env.fill = env.FILL_TEMPLATE;
+    env.start_traffic(16'(env.rng.below(65536)));
+    stims.delete();
+    for (int i = 0; i < 16; i++) begin
+      wv_stim stim = stim_with(-1, null);
+      if (i == 5 || i == 6) stim.fault[3] = delay_fault(8);
+      if (i == 6) begin
+        stim.fault[3].gap_word   = 1;
+        stim.fault[3].gap_cycles = 4;
+      end
+      if (i >= 7) begin
+        fault = delay_fault(16);
+        fault.tick_offset = 1;
+        stim.fault[3] = fault;
+      end
+      stims.push_back(stim);
+    end
+
+    // checked while lane 3 is still a tick late, because the plain ticks after the queue put it out again
+    foreach (stims[i]) env.queue(stims[i]);
+    env.wait_sent(stims[12]);
+    settle();
+    expect_model(shadow.model.n_stretch == 0, "no stretch");
+    expect_model(shadow.model.rejoin_delays.size() > 0 && 9 inside {shadow.model.rejoin_delays},
+                 "a join with read delay 9");
+    expect_model(shadow.model.in_sync[3] && shadow.model.delay[3] == 1, "lane 3 back in step");
+    end_run();
+  endtask
+endclass
+
+// LANE_EN written while the aligner collects: lane 4 after its frame, lane 7 after taking part
+class wv_test_align_collect_enable extends wv_align_test;
+  function new();
+    super.new("align_collect_enable");
+  endfunction
+
+  virtual task body();
+    int skews[LANES] = '{0, 0, 0, 0, 0, 0, 0, 5};
+    wv_stim stims[$];
+    longint first;
+    begin_run(skews);
+    env.write_reg("CTRL", 32'h0000_00EF);
+    env.start_traffic(16'(env.rng.below(65536)));
+    for (int i = 0; i < 20; i++) stims.push_back(stim_with(-1, null));
+    foreach (stims[i]) env.queue(stims[i]);
+    while (env.first_good < 0) env.wait_cycles(1);
+    first = env.first_good;
+    env.wait_until(first + 3);
+    env.write_reg("CTRL", 32'h0000_00FF);
+    env.wait_until(first + 10);
+    env.write_reg("CTRL", 32'h0000_007F);
+    env.wait_until(first + 16 * 5);
+    expect_model(shadow.model.n_starts == 1 && shadow.model.read_point == 7,
+                 "lane 7 is the read point");
+    expect_model(shadow.model.in_sync[4] && shadow.model.delay[4] == 6,
+                 "lane 4 joined a tick late");
+    expect_model(!shadow.model.in_sync[7], "lane 7 out while disabled");
+    env.write_reg("CTRL", 32'h0000_00FF);
+    env.wait_sent(stims[$]);
+    settle();
+    expect_model(shadow.model.in_sync[7] && shadow.model.delay[7] == 1, "lane 7 joined");
+    end_run();
+  endtask
+endclass
+
+// a lane that slips stays out for the next tick although its next word 0 is in time
+class wv_test_align_slip_boundary extends wv_align_test;
+  function new();
+    super.new("align_slip_boundary");
+  endfunction
+
+  virtual task body();
+    int skews[LANES];
+    wv_stim stims[$];
+    foreach (skews[k]) skews[k] = env.rng.range(0, 8);
+    begin_run(skews);
+    env.start_traffic(16'(env.rng.below(65536)));
+    for (int i = 0; i < 26; i++) begin
+      wv_lane_fault fault = new();
+      fault.index_word  = 15;
+      fault.index_value = 3;
+      stims.push_back(stim_with(i >= 5 && i <= 21 && i % 4 == 1 ? env.rng.below(LANES) : -1, fault
+                      ));
+    end
+    play(stims);
+    settle();
+    expect_model(shadow.model.n_slip == 5, "five slips");
+    for (int k = 0; k < LANES; k++)
+      expect_model(shadow.model.in_sync[k], $sformatf("lane %0d in step at the end", k));
+    end_run();
+  endtask
+endclass
+
 initial begin
   static wv_test_align_cases align_cases = new();
   static wv_test_align_late_rejoin align_late_rejoin = new();
   static wv_test_align_beyond_window align_beyond_window = new();
   static wv_test_align_gaps align_gaps = new();
+  static wv_test_align_several_late align_several_late = new();
+  static wv_test_align_exact8 align_exact8 = new();
+  static wv_test_align_collect_enable align_collect_enable = new();
+  static wv_test_align_slip_boundary align_slip_boundary = new();
   tests.push_back(align_cases);
   tests.push_back(align_late_rejoin);
   tests.push_back(align_beyond_window);
   tests.push_back(align_gaps);
+  tests.push_back(align_several_late);
+  tests.push_back(align_exact8);
+  tests.push_back(align_collect_enable);
+  tests.push_back(align_slip_boundary);
 end

@@ -3,8 +3,6 @@ module tb;
   import wv_rx_tb_pkg::*;
 
   localparam int EVENT_LAG = 24;
-  localparam int STATE_LAG = 5;
-  localparam int STATE_SLACK = 4;
   localparam longint WATCHDOG_CYCLES = 400000;
 
   logic clk;
@@ -78,6 +76,8 @@ module tb;
   lane_word_t exp_word[NUM_LANES];
   bit exp_rec_valid;
   tick_rec_t exp_rec;
+  logic [NUM_LANES-1:0] exp_in_sync;
+  int exp_state_mask;
 
   // pulses seen on the receiver, matched against the model after a lag
   typedef struct {
@@ -87,9 +87,6 @@ module tb;
   pulse_t pulses[$];
   expected_event_t pending[$];
 
-  // state history, compared with slack around each change
-  int state_masks[longint];
-  align_state_e dut_states[longint];
 
   function automatic string rec_text(tick_rec_t rec);
     return $sformatf(
@@ -135,20 +132,6 @@ module tb;
         pending.delete(i);
       end
     end
-  endfunction
-
-  function automatic void check_state();
-    longint when = cycle - STATE_LAG;
-    int allowed = 0;
-    if (!dut_states.exists(when)) return;
-    for (longint c = when - STATE_SLACK; c <= when + STATE_SLACK; c++) begin
-      if (state_masks.exists(c)) allowed |= state_masks[c];
-    end
-    if (!allowed[dut_states[when]])
-      fail($sformatf(
-           "aligner state %0d in cycle %0d, expected mask %0d", dut_states[when], when, allowed));
-    dut_states.delete(when);
-    if (state_masks.exists(when - STATE_SLACK)) state_masks.delete(when - STATE_SLACK);
   endfunction
 
   function automatic void compare_outputs();
@@ -202,16 +185,16 @@ module tb;
         fail($sformatf("record %s, expected %s", rec_text(rx_solver_rec), rec_text(exp_rec)));
     end
 
-    // in-sync mask in the middle of a tick
-    if (cycle == model.insync_check_cycle && model.state == ALIGN_RUN
-        && rx_ctrl_in_sync !== model.insync_check_value)
-      fail($sformatf("in-sync mask %b, expected %b", rx_ctrl_in_sync, model.insync_check_value));
+    // aligner state and in-sync mask
+    if (!exp_state_mask[rx_ctrl_state])
+      fail($sformatf("aligner state %0d, expected mask %0d", rx_ctrl_state, exp_state_mask));
+    if (rx_ctrl_in_sync !== exp_in_sync)
+      fail($sformatf("in-sync mask %b, expected %b", rx_ctrl_in_sync, exp_in_sync));
 
     if (trace) begin
       if (rx_solver_row.valid && rx_solver_row.row == 0) $display("dut %0d: row 0", cycle);
       if (rx_solver_rec_valid) $display("dut %0d: record %s", cycle, rec_text(rx_solver_rec));
-      if (dut_states.exists(cycle - 1) && dut_states[cycle-1] != rx_ctrl_state)
-        $display("dut %0d: state %0d", cycle, rx_ctrl_state);
+      if (!exp_state_mask[rx_ctrl_state]) $display("dut %0d: state %0d", cycle, rx_ctrl_state);
       if (rx_ctrl_lane_events != '0 || rx_ctrl_adopt || rx_ctrl_stretch)
         $display(
             "dut %0d: events %b adopt %b stretch %b",
@@ -222,9 +205,7 @@ module tb;
         );
     end
 
-    // aligner state and event pulses
-    dut_states[cycle] = rx_ctrl_state;
-    check_state();
+    // event pulses
     for (int k = 0; k < NUM_LANES; k++) begin
       if (rx_ctrl_lane_events[k].crc === 1'b1) pulses.push_back('{k * 4 + EVENT_CRC, cycle});
       if (rx_ctrl_lane_events[k].framing === 1'b1)
@@ -260,7 +241,8 @@ module tb;
       exp_word = model.exp_word;
       exp_rec_valid = model.exp_rec_valid;
       exp_rec = model.exp_rec;
-      state_masks[cycle+1] = model.state_mask;
+      exp_in_sync = model.exp_in_sync;
+      exp_state_mask = model.state_mask;
     end
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -300,10 +282,10 @@ module tb;
     ctrl_rx_realign = 1'b0;
     pulses.delete();
     pending.delete();
-    state_masks.delete();
-    dut_states.delete();
     exp_row_valid = 1'b0;
     exp_rec_valid = 1'b0;
+    exp_in_sync = '0;
+    exp_state_mask = 1 << ALIGN_IDLE;
     repeat (cycles) begin
       for (int k = 0; k < NUM_LANES; k++) begin
         pin_t pin = tx[k].next_pin();
@@ -378,6 +360,8 @@ module tb;
     rows_checked = 0;
     exp_row_valid = 1'b0;
     exp_rec_valid = 1'b0;
+    exp_in_sync = '0;
+    exp_state_mask = 1 << ALIGN_IDLE;
     model = new();
     trace = $test$plusargs("trace");
     model.trace = trace;

@@ -1,9 +1,15 @@
 package wv_rx_tb_pkg;
   import wv_pkg::*;
 
+  localparam int FIFO_DEPTH = 9;
   localparam int MAX_READ_DELAY = 9;
   localparam int KEEP_ARRIVALS = 160;
   localparam longint FRAME_CYCLES = 16;
+
+  // start-up: the first word 0 read is due at f + 24 or later; the model picks the set once
+  // every frame ending by f + 15 has had its enable sampled
+  localparam int FIRST_WORD0_AFTER = 24;
+  localparam int CHOOSE_AFTER = 17;
 
   // event keys: lane * 4 + type, then the two aligner events
   localparam int EVENT_CRC = 0;
@@ -24,6 +30,13 @@ package wv_rx_tb_pkg;
     longint     cycle;
     lane_word_t word;
   } arrival_t;
+
+  typedef struct {
+    longint            last_cycle;
+    longint            first_seq;
+    logic [TICK_W-1:0] tick;
+    bit                good;
+  } frame_seen_t;
 
   typedef struct {
     int     key;
@@ -188,27 +201,23 @@ package wv_rx_tb_pkg;
     longint next_seq[NUM_LANES];
     int parse_count[NUM_LANES];
     longint parse_w0_seq[NUM_LANES];
-    longint parse_w0_cycle[NUM_LANES];
     lane_word_t parse_words[NUM_LANES][WORDS_PER_FRAME];
-    bit latest_valid[NUM_LANES];
-    bit latest_good[NUM_LANES];
-    logic [TICK_W-1:0] latest_tick[NUM_LANES];
-    longint latest_w0_cycle[NUM_LANES];
-    longint latest_w0_seq[NUM_LANES];
-    longint latest_c15[NUM_LANES];
-    longint w0_cycle[NUM_LANES];
-    longint w0_seq[NUM_LANES];
-    longint w0_used_seq[NUM_LANES];
+    frame_seen_t completed[NUM_LANES][$];
+    frame_seen_t offered[NUM_LANES][$];
 
     // aligner
     align_state_e state;
     longint idle_since;
     longint c15_first;
-    longint collect_end;
+    longint collect_at;
+    longint choose_at;
+    longint run_at;
+    longint idle_at;
     longint r_first;
     longint r_cur;
     longint r_next;
     int row;
+    int read_point;
     logic [TICK_W-1:0] next_tick;
     logic [TICK_W-1:0] tick_counted;
     logic [TICK_W-1:0] tick_final;
@@ -216,24 +225,22 @@ package wv_rx_tb_pkg;
     bit stretched;
     bit stretched_next;
     bit pending_realign;
+    logic [NUM_LANES-1:0] member_mask;
+    logic [NUM_LANES-1:0] lane_en_before;
+    logic [NUM_LANES-1:0] shown_in_sync;
 
     // lanes
     bit en_eff[NUM_LANES];
+    bit en_next[NUM_LANES];
     bit in_sync[NUM_LANES];
+    bit searching[NUM_LANES];
+    bit slipped[NUM_LANES];
+    bit accepted[NUM_LANES];
+    longint accepted_seq[NUM_LANES];
+    bit join_blocked[NUM_LANES];
+    int late_by[NUM_LANES];
     int delay[NUM_LANES];
     longint read_seq[NUM_LANES];
-    longint eligible_after[NUM_LANES];
-    bit pending_oos[NUM_LANES];
-    longint rejoin_at[NUM_LANES];
-    longint rejoin_seq[NUM_LANES];
-    int rejoin_delay[NUM_LANES];
-    bit late_pending[NUM_LANES];
-    bit late_wait[NUM_LANES];
-    int late_d[NUM_LANES];
-    longint late_seq[NUM_LANES];
-    longint late_x[NUM_LANES];
-    longint late_boundary[NUM_LANES];
-    longint late_previous[NUM_LANES];
 
     // current tick
     bit insync_start[NUM_LANES];
@@ -249,9 +256,8 @@ package wv_rx_tb_pkg;
     lane_word_t exp_word[NUM_LANES];
     bit exp_rec_valid;
     tick_rec_t exp_rec;
+    logic [NUM_LANES-1:0] exp_in_sync;
     expected_event_t events[$];
-    longint insync_check_cycle;
-    logic [NUM_LANES-1:0] insync_check_value;
     int state_mask;
 
     // what happened, for the tests to confirm their intent
@@ -267,6 +273,7 @@ package wv_rx_tb_pkg;
     int n_starts;
     int rejoin_delays[$];
     int stretch_sizes[$];
+    int late_sizes[$];
     bit trace;
 
     function automatic void note(longint now, string text);
@@ -275,38 +282,25 @@ package wv_rx_tb_pkg;
 
     function new();
       reset(0);
+      clear_counts();
     endfunction
 
     function automatic void reset(longint now);
       for (int k = 0; k < NUM_LANES; k++) begin
         arrivals[k].delete();
+        completed[k].delete();
+        offered[k].delete();
         base_seq[k] = 0;
         next_seq[k] = 0;
         parse_count[k] = 0;
-        latest_valid[k] = 1'b0;
-        w0_cycle[k] = -1000;
-        w0_seq[k] = -1;
-        w0_used_seq[k] = -1;
-        en_eff[k] = 1'b0;
-        in_sync[k] = 1'b0;
-        pending_oos[k] = 1'b0;
-        rejoin_at[k] = -1;
-        late_pending[k] = 1'b0;
-        late_wait[k] = 1'b0;
-        insync_start[k] = 1'b0;
         delay[k] = 0;
+        en_eff[k] = 1'b0;
       end
-      state = ALIGN_IDLE;
-      idle_since = now;
-      r_cur = -1;
-      r_next = -1;
-      row = -1;
-      stretched_next = 1'b0;
-      pending_realign = 1'b0;
+      lane_en_before = '0;
+      events.delete();
       exp_row_valid = 1'b0;
       exp_rec_valid = 1'b0;
-      events.delete();
-      insync_check_cycle = -1;
+      to_idle(now);
       state_mask = 1;
     endfunction
 
@@ -323,6 +317,7 @@ package wv_rx_tb_pkg;
       n_starts = 0;
       rejoin_delays.delete();
       stretch_sizes.delete();
+      late_sizes.delete();
     endfunction
 
     function automatic void expect_event(int key, longint earliest, longint deadline,
@@ -341,225 +336,103 @@ package wv_rx_tb_pkg;
       return int'(index);
     endfunction
 
-    // a lane may rejoin when enabled, out of sync and not already placed
-    function automatic bit may_rejoin(int lane);
-      return en_eff[lane] && (!in_sync[lane] || pending_oos[lane]) && rejoin_at[lane] < 0
-          && !late_pending[lane] && !late_wait[lane] && state == ALIGN_RUN;
-    endfunction
-
-    function automatic void schedule_rejoin(int lane, longint boundary, longint seq,
-                                            int read_delay);
-      note(boundary, $sformatf("lane %0d placed to rejoin here with delay %0d", lane, read_delay));
-      rejoin_at[lane] = boundary;
-      rejoin_seq[lane] = seq;
-      rejoin_delay[lane] = read_delay;
-    endfunction
-
-    // place a word 0 that can first be read in cycle x against the read schedule
-    function automatic void consider_word0(int lane, longint arrival, longint seq);
-      longint x = arrival + 2;
-      longint next_boundary;
-      longint previous_boundary;
-      longint late;
-      longint early;
-      if (!may_rejoin(lane) || x <= eligible_after[lane] || seq <= w0_used_seq[lane]) return;
-      w0_used_seq[lane] = seq;
-      if (r_next >= x) begin
-        next_boundary = r_next;
-        previous_boundary = r_cur >= 0 ? r_cur : r_next - FRAME_CYCLES;
-      end else begin
-        previous_boundary = r_next;
-        next_boundary = r_next + FRAME_CYCLES;
+    // number of words a lane has received up to and including cycle c
+    function automatic longint written_by(int lane, longint c);
+      for (int i = arrivals[lane].size() - 1; i >= 0; i--) begin
+        if (arrivals[lane][i].cycle <= c) return base_seq[lane] + i + 1;
       end
-      late  = x - previous_boundary;
-      early = next_boundary - x;
-      if (early <= 7 || (early == 8 && late > 8)) begin
-        schedule_rejoin(lane, next_boundary, seq, int'(early) + 1);
-      end else if (late == 8 && early == 8) begin
-        // both readings fit, so the tick number of the frame decides once word 3 is in
-        late_wait[lane] = 1'b1;
-        late_d[lane] = 8;
-        late_seq[lane] = seq;
-        late_x[lane] = x;
-        late_boundary[lane] = next_boundary;
-        late_previous[lane] = previous_boundary;
-      end else if (late <= 8) begin
-        late_pending[lane] = 1'b1;
-        late_d[lane] = int'(late);
-        late_seq[lane] = seq;
-        late_x[lane] = x;
-        late_boundary[lane] = next_boundary;
-      end else begin
-        n_skew++;
-        expect_event(lane * 4 + EVENT_SKEW, arrival, next_boundary + 16);
-      end
+      return base_seq[lane];
     endfunction
 
-    function automatic void rescan(int lane);
-      if (w0_seq[lane] >= 0) consider_word0(lane, w0_cycle[lane], w0_seq[lane]);
+    // the deskew FIFO of a lane in cycle c holds its last nine words up to cycle c - 2
+    function automatic bit fifo_holds(int lane, longint seq, longint c);
+      longint written = written_by(lane, c - 2);
+      return seq >= 0 && seq < written && seq >= written - FIFO_DEPTH;
     endfunction
 
-    // the frame whose word 0 was late by exactly 8 is late for the tick it carries
-    function automatic void decide_late_wait(int lane);
-      lane_word_t head[WORDS_PER_FRAME];
-      bit complete = 1'b1;
-      logic [TICK_W-1:0] carried;
-      logic [TICK_W-1:0] previous_tick;
-      for (int w = 0; w < 4; w++) begin
-        int index = find_arrival(lane, late_seq[lane] + w);
-        if (index < 0) complete = 1'b0;
-        else begin
-          head[w] = arrivals[lane][index].word;
-          if (head[w].data[63:60] != 4'(w)) complete = 1'b0;
+    function automatic void newest_word0(int lane, longint c, output longint seq,
+                                         output longint arrival);
+      seq = -1;
+      arrival = -1;
+      for (int i = arrivals[lane].size() - 1; i >= 0; i--) begin
+        if (arrivals[lane][i].cycle <= c && arrivals[lane][i].word.data[63:60] == 4'd0) begin
+          seq = base_seq[lane] + i;
+          arrival = arrivals[lane][i].cycle;
+          return;
         end
-      end
-      carried = carried_tick(head);
-      previous_tick = late_previous[lane] == r_cur ? tick_final : next_tick - 1'b1;
-      late_wait[lane] = 1'b0;
-      if (!complete || carried == previous_tick) begin
-        late_pending[lane] = 1'b1;
-      end else begin
-        schedule_rejoin(lane, late_boundary[lane], late_seq[lane], 9);
-      end
-    endfunction
-
-    // read delay of an in-sync lane for the next row 0, from the word its FIFO will give
-    function automatic int actual_delay(int lane);
-      int index = find_arrival(lane, read_seq[lane]);
-      if (index < 0) return 1;
-      return int'(r_next - arrivals[lane][index].cycle - 1);
-    endfunction
-
-    // a late lane moves the read point by its lateness when every lane still fits the FIFO
-    function automatic void decide_stretch(int lane);
-      int largest = 0;
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (k == lane) continue;
-        if (in_sync[k] && !pending_oos[k] && en_eff[k] && actual_delay(k) > largest)
-          largest = actual_delay(k);
-        if (rejoin_at[k] == late_boundary[lane] && rejoin_delay[k] > largest)
-          largest = rejoin_delay[k];
-      end
-      late_pending[lane] = 1'b0;
-      if (largest + late_d[lane] <= MAX_READ_DELAY) begin
-        r_next = r_next + late_d[lane];
-        stretched_next = 1'b1;
-        for (int k = 0; k < NUM_LANES; k++) begin
-          if (rejoin_at[k] == late_boundary[lane]) begin
-            rejoin_at[k] = r_next;
-            rejoin_delay[k] += late_d[lane];
-          end
-        end
-        schedule_rejoin(lane, r_next, late_seq[lane] + FRAME_CYCLES, 1);
-        n_stretch++;
-        note(late_boundary[lane] - 1, $sformatf(
-             "lane %0d late by %0d, stretch to %0d", lane, late_d[lane], r_next));
-        stretch_sizes.push_back(late_d[lane]);
-        expect_event(EVENT_STRETCH, late_x[lane] - 2, r_next + 16);
-      end else begin
-        n_skew++;
-        note(late_boundary[lane] - 1, $sformatf("lane %0d late by %0d refused", lane, late_d[lane]
-             ));
-        expect_event(lane * 4 + EVENT_SKEW, late_x[lane] - 2, late_boundary[lane] + 16);
-        rescan(lane);
       end
     endfunction
 
     function automatic void to_idle(longint now);
       state = ALIGN_IDLE;
       idle_since = now;
-      row = -1;
+      c15_first = -1;
+      collect_at = -1;
+      choose_at = -1;
+      run_at = -1;
+      idle_at = -1;
       r_cur = -1;
+      r_next = -1;
+      row = -1;
+      read_point = -1;
       pending_realign = 1'b0;
       stretched_next = 1'b0;
+      member_mask = '0;
+      shown_in_sync = '0;
       for (int k = 0; k < NUM_LANES; k++) begin
         in_sync[k] = 1'b0;
-        pending_oos[k] = 1'b0;
-        rejoin_at[k] = -1;
-        late_pending[k] = 1'b0;
-        late_wait[k] = 1'b0;
+        insync_start[k] = 1'b0;
+        searching[k] = 1'b0;
+        slipped[k] = 1'b0;
+        accepted[k] = 1'b0;
+        join_blocked[k] = 1'b0;
+        late_by[k] = 0;
       end
     endfunction
 
-    function automatic void boundary(longint now, logic [NUM_LANES-1:0] lane_en);
-      bit newly_enabled[NUM_LANES];
-      if (pending_realign) begin
-        to_idle(now);
-        return;
-      end
-      stretched = stretched_next;
-      stretched_next = 1'b0;
-      for (int k = 0; k < NUM_LANES; k++) begin
-        newly_enabled[k] = 1'b0;
-        if (!lane_en[k]) begin
-          en_eff[k] = 1'b0;
-          in_sync[k] = 1'b0;
-          pending_oos[k] = 1'b0;
-          rejoin_at[k] = -1;
-          late_pending[k] = 1'b0;
-          late_wait[k] = 1'b0;
-        end else if (!en_eff[k]) begin
-          en_eff[k] = 1'b1;
-          in_sync[k] = 1'b0;
-          eligible_after[k] = now;
-          newly_enabled[k] = 1'b1;
-        end
-        if (pending_oos[k]) begin
-          in_sync[k] = 1'b0;
-          pending_oos[k] = 1'b0;
-          eligible_after[k] = now;
-        end
-        if (rejoin_at[k] == now && en_eff[k]) begin
-          in_sync[k] = 1'b1;
-          delay[k] = rejoin_delay[k];
-          read_seq[k] = rejoin_seq[k];
-          rejoin_at[k] = -1;
-          n_rejoin++;
-          note(now, $sformatf("lane %0d rejoins with delay %0d", k, delay[k]));
-          rejoin_delays.push_back(delay[k]);
-        end
-      end
-      for (int k = 0; k < NUM_LANES; k++) insync_start[k] = in_sync[k] && en_eff[k];
-      r_cur = now;
-      r_next = now + FRAME_CYCLES;
-      row = 0;
-      note(now, $sformatf("tick %0d starts%s", next_tick, stretched ? " after a stretch" : ""));
-      tick_counted = next_tick;
-      tick_final = next_tick;
-      adopted = 1'b0;
-      insync_check_cycle = now + 8;
-      for (int k = 0; k < NUM_LANES; k++) insync_check_value[k] = insync_start[k];
-      for (int k = 0; k < NUM_LANES; k++) if (newly_enabled[k]) rescan(k);
+    function automatic void join_lane(int lane, longint now, longint seq);
+      int index = find_arrival(lane, seq);
+      in_sync[lane] = 1'b1;
+      read_seq[lane] = seq;
+      delay[lane] = index >= 0 ? int'(now - arrivals[lane][index].cycle - 1) : 0;
+      shown_in_sync[lane] = 1'b1;
+      n_rejoin++;
+      rejoin_delays.push_back(delay[lane]);
+      note(now, $sformatf("lane %0d joins with read delay %0d", lane, delay[lane]));
     endfunction
 
-    function automatic void align(longint now, logic [NUM_LANES-1:0] lane_en);
-      bit considered[NUM_LANES];
+    // start-up: the largest set of lanes that agree pairwise, and the first tick to read
+    function automatic void choose(longint now);
+      bit taking[NUM_LANES];
+      frame_seen_t frame[NUM_LANES];
       longint placed[NUM_LANES];
       int reference = -1;
       int best_mask = 0;
       int best_size = 0;
-      int read_point = -1;
-      longint m;
-      longint first_word0;
-      logic [TICK_W-1:0] first_tick;
-
+      int m;
       for (int k = 0; k < NUM_LANES; k++) begin
-        considered[k] = lane_en[k] && latest_valid[k] && latest_good[k]
-            && latest_c15[k] >= idle_since && latest_c15[k] <= now;
-        if (considered[k] && reference < 0) reference = k;
+        taking[k] = 1'b0;
+        foreach (offered[k][i]) begin
+          if (offered[k][i].last_cycle >= c15_first
+              && offered[k][i].last_cycle <= c15_first + FRAME_CYCLES - 1) begin
+            taking[k] = 1'b1;
+            frame[k]  = offered[k][i];
+          end
+        end
+        if (taking[k] && reference < 0) reference = k;
       end
       if (reference < 0) begin
-        to_idle(now + 1);
+        note(now, "no lane takes part");
+        to_idle(now);
         return;
       end
       for (int k = 0; k < NUM_LANES; k++) begin
-        if (considered[k])
-          placed[k] = latest_w0_cycle[k] - FRAME_CYCLES * signed16(
-              latest_tick[k] - latest_tick[reference]
+        if (taking[k])
+          placed[k] = frame[k].last_cycle - FRAME_CYCLES * signed16(
+              frame[k].tick - frame[reference].tick
           );
       end
 
-      // largest set agreeing pairwise, then the one with the lowest lanes
       for (int mask = 1; mask < (1 << NUM_LANES); mask++) begin
         longint low = 0;
         longint high = 0;
@@ -568,7 +441,7 @@ package wv_rx_tb_pkg;
         int size = 0;
         for (int k = 0; k < NUM_LANES; k++) begin
           if (!mask[k]) continue;
-          if (!considered[k]) begin
+          if (!taking[k]) begin
             fits = 1'b0;
             break;
           end
@@ -590,45 +463,90 @@ package wv_rx_tb_pkg;
           end
         end
       end
+      read_point = -1;
       for (int k = 0; k < NUM_LANES; k++) begin
         if (best_mask[k] && (read_point < 0 || placed[k] > placed[read_point])) read_point = k;
       end
 
-      // first tick whose word 0 reaches the read-point lane after collect
-      m = (now - latest_w0_cycle[read_point]) / FRAME_CYCLES + 1;
-      first_word0 = latest_w0_cycle[read_point] + FRAME_CYCLES * m;
-      first_tick = latest_tick[read_point] + TICK_W'(m);
-      r_first = first_word0 + 2;
-      for (int k = 0; k < NUM_LANES; k++) begin
-        en_eff[k] = lane_en[k];
-        pending_oos[k] = 1'b0;
-        rejoin_at[k] = -1;
-        late_pending[k] = 1'b0;
-        late_wait[k] = 1'b0;
-        if (best_mask[k]) begin
-          in_sync[k] = 1'b1;
-          delay[k] = 1 + int'(placed[read_point] - placed[k]);
-          read_seq[k] = latest_w0_seq[k] + FRAME_CYCLES * signed16(first_tick - latest_tick[k]);
-        end else begin
-          in_sync[k] = 1'b0;
-          eligible_after[k] = r_first;
-        end
-      end
-      state = ALIGN_RUN;
-      n_starts++;
+      m = 0;
+      while (frame[read_point].last_cycle + 1 + FRAME_CYCLES * m < c15_first + FIRST_WORD0_AFTER)
+      m++;
+      r_first = frame[read_point].last_cycle + 1 + FRAME_CYCLES * m + 2;
+      next_tick = frame[read_point].tick + TICK_W'(1 + m);
+      member_mask = best_mask[NUM_LANES-1:0];
+      run_at = r_first;
+      r_next = r_first;
+      r_cur = -1;
       note(now, $sformatf(
-           "aligned lanes %b read point %0d first tick %0d row 0 in %0d",
-           best_mask,
+           "set %b read point %0d first tick %0d row 0 in %0d",
+           member_mask,
            read_point,
-           first_tick,
+           next_tick,
            r_first
            ));
-      for (int k = 0; k < NUM_LANES; k++)
-      if (best_mask[k]) note(now, $sformatf("lane %0d delay %0d", k, delay[k]));
-      next_tick = first_tick;
-      r_cur = -1;
-      r_next = r_first;
-      row = -1;
+    endfunction
+
+    function automatic void start_tick(longint now);
+      for (int k = 0; k < NUM_LANES; k++) begin
+        insync_start[k] = in_sync[k] && en_eff[k];
+        searching[k] = en_eff[k] && !insync_start[k];
+        slipped[k] = 1'b0;
+        accepted[k] = 1'b0;
+        join_blocked[k] = 1'b0;
+        late_by[k] = 0;
+      end
+      r_cur = now;
+      row = 0;
+      tick_counted = next_tick;
+      tick_final = next_tick;
+      adopted = 1'b0;
+      note(now, $sformatf("tick %0d starts%s", next_tick, stretched ? " after a stretch" : ""));
+    endfunction
+
+    // the first row 0: members of the set enabled in the cycle before join with their newest word 0
+    function automatic void first_boundary(longint now);
+      n_starts++;
+      stretched = 1'b0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        longint seq;
+        longint arrival;
+        en_eff[k]  = lane_en_before[k];
+        in_sync[k] = 1'b0;
+        if (member_mask[k] && en_eff[k]) begin
+          newest_word0(k, now - 2, seq, arrival);
+          if (seq >= 0 && arrival >= now - 10) join_lane(k, now, seq);
+        end
+      end
+      start_tick(now);
+    endfunction
+
+    function automatic void boundary(longint now);
+      stretched = stretched_next;
+      stretched_next = 1'b0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        longint seq;
+        longint arrival;
+        bit was_searching = searching[k];
+        en_eff[k] = en_next[k];
+        if (!en_eff[k]) begin
+          in_sync[k] = 1'b0;
+          continue;
+        end
+        if (in_sync[k]) begin
+          int index = find_arrival(k, read_seq[k]);
+          if (index >= 0 && arrivals[k][index].cycle <= now - 2)
+            delay[k] = int'(now - arrivals[k][index].cycle - 1);
+          continue;
+        end
+        if (!was_searching) continue;
+        if (accepted[k]) begin
+          join_lane(k, now, accepted_seq[k]);
+        end else if (!join_blocked[k]) begin
+          newest_word0(k, now - 2, seq, arrival);
+          if (seq >= 0 && arrival >= now - 10) join_lane(k, now, seq);
+        end
+      end
+      start_tick(now);
     endfunction
 
     function automatic void majority();
@@ -654,13 +572,81 @@ package wv_rx_tb_pkg;
           adopted = 1'b1;
           tick_final = shown;
           n_adopt++;
+          note(r_cur + 3, $sformatf("adopts tick %0d", shown));
           expect_event(EVENT_ADOPT, r_cur + 1, r_cur + 17);
         end
       end
       next_tick = tick_final + 1'b1;
     endfunction
 
-    function automatic void finish_tick(longint now);
+    // words 0 to 3 of a frame in order by the given cycle, carrying the given tick number
+    function automatic bit head_in_time(int lane, longint seq, longint deadline,
+                                        logic [TICK_W-1:0] tick);
+      lane_word_t head[WORDS_PER_FRAME];
+      for (int w = 0; w < 4; w++) begin
+        int index = find_arrival(lane, seq + w);
+        if (index < 0) return 1'b0;
+        if (arrivals[lane][index].cycle > deadline) return 1'b0;
+        head[w] = arrivals[lane][index].word;
+        if (head[w].data[63:60] != 4'(w)) return 1'b0;
+      end
+      return carried_tick(head) == tick;
+    endfunction
+
+    // late lanes, the allowed lateness and the stretch, decided while row 15 is read
+    function automatic void decide_stretch(longint now);
+      longint late_seq[NUM_LANES];
+      int limit = MAX_READ_DELAY - 1;
+      int stretch = 0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        longint seq;
+        longint arrival;
+        late_by[k] = 0;
+        if (!searching[k] || !en_next[k]) continue;
+        newest_word0(k, r_cur + 14, seq, arrival);
+        if (seq < 0) continue;
+        late_seq[k] = seq;
+        if (arrival + 2 - r_cur >= 1 && arrival + 2 - r_cur <= 7) begin
+          late_by[k] = int'(arrival + 2 - r_cur);
+        end else if (arrival + 2 - r_cur == 8 && head_in_time(k, seq, r_cur + 12, tick_final)) begin
+          late_by[k] = 8;
+        end else if (arrival + 2 >= r_cur + 8 && arrival + 2 <= r_cur + 16) begin
+          int join_delay = int'(r_cur + 17 - (arrival + 2));
+          if (MAX_READ_DELAY - join_delay < limit) limit = MAX_READ_DELAY - join_delay;
+        end
+      end
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (insync_start[k] && !slipped[k] && en_next[k]) begin
+          int waiting = int'(written_by(k, r_cur + 13) - (read_seq[k] - 1));
+          if (MAX_READ_DELAY - waiting < limit) limit = MAX_READ_DELAY - waiting;
+        end
+      end
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (late_by[k] == 0) continue;
+        late_sizes.push_back(late_by[k]);
+        if (late_by[k] <= limit) begin
+          accepted[k] = 1'b1;
+          accepted_seq[k] = late_seq[k] + WORDS_PER_FRAME;
+          if (late_by[k] > stretch) stretch = late_by[k];
+          note(now, $sformatf("lane %0d late by %0d accepted", k, late_by[k]));
+        end else begin
+          if (late_by[k] == 8) join_blocked[k] = 1'b1;
+          n_skew++;
+          expect_event(k * 4 + EVENT_SKEW, r_cur + 1, r_cur + 17);
+          note(now, $sformatf("lane %0d late by %0d refused, allowed %0d", k, late_by[k], limit));
+        end
+      end
+      r_next = r_cur + FRAME_CYCLES + stretch;
+      if (stretch > 0) begin
+        stretched_next = 1'b1;
+        n_stretch++;
+        stretch_sizes.push_back(stretch);
+        expect_event(EVENT_STRETCH, r_cur + 1, r_next + 16);
+        note(now, $sformatf("stretch by %0d, next row 0 in %0d", stretch, r_next));
+      end
+    endfunction
+
+    function automatic void finish_tick(longint now, logic [NUM_LANES-1:0] lane_en);
       logic [NUM_LANES-1:0] lane_fail;
       logic [NUM_LANES-1:0] out_of_sync;
       for (int k = 0; k < NUM_LANES; k++) begin
@@ -689,9 +675,6 @@ package wv_rx_tb_pkg;
         if (crc_fail) begin
           n_crc++;
           expect_event(k * 4 + EVENT_CRC, r_cur + 1, r_cur + 17);
-        end else if (!all_ok) begin
-          // a frame with missing words has no defined CRC outcome
-          expect_event(k * 4 + EVENT_CRC, r_cur + 1, r_cur + 17, 1);
         end
         if (lane_fail[k])
           note(now, $sformatf(
@@ -704,8 +687,8 @@ package wv_rx_tb_pkg;
                ));
         if (!all_ok || tick_fail) begin
           n_slip++;
-          pending_oos[k] = 1'b1;
-          eligible_after[k] = r_next;
+          slipped[k] = 1'b1;
+          in_sync[k] = 1'b0;
           expect_event(k * 4 + EVENT_SLIP, r_cur + 1, r_cur + 17);
         end
       end
@@ -719,10 +702,22 @@ package wv_rx_tb_pkg;
       exp_rec.stretched = stretched;
       n_ticks++;
       row = -1;
-      for (int k = 0; k < NUM_LANES; k++) if (pending_oos[k]) rescan(k);
+
+      for (int k = 0; k < NUM_LANES; k++) begin
+        en_next[k] = lane_en[k];
+        if (!en_next[k]) in_sync[k] = 1'b0;
+        if (slipped[k] || !en_next[k]) shown_in_sync[k] = 1'b0;
+      end
+      if (pending_realign) begin
+        idle_at = r_cur + FRAME_CYCLES;
+        r_next  = -1;
+        note(now, $sformatf("realign, idle from %0d", idle_at));
+      end else begin
+        decide_stretch(now);
+      end
     endfunction
 
-    function automatic void read_row(longint now);
+    function automatic void read_row(longint now, logic [NUM_LANES-1:0] lane_en);
       exp_row_valid = 1'b1;
       exp_row = row;
       for (int k = 0; k < NUM_LANES; k++) begin
@@ -732,22 +727,20 @@ package wv_rx_tb_pkg;
         if (!insync_start[k]) continue;
         begin
           int index = find_arrival(k, read_seq[k]);
-          read_seq[k]++;
-          if (index >= 0) begin
+          if (index >= 0 && fifo_holds(k, read_seq[k], now)) begin
             arrival_t item = arrivals[k][index];
-            if (item.cycle <= now - 2 && item.cycle >= now - 1 - MAX_READ_DELAY) begin
-              read_present[k][row] = 1'b1;
-              read_arrival[k][row] = item.cycle;
-              read_word[k][row] = item.word;
-              read_ok[k][row] = item.word.data[63:60] == 4'(row);
-            end
+            read_present[k][row] = 1'b1;
+            read_arrival[k][row] = item.cycle;
+            read_word[k][row] = item.word;
+            read_ok[k][row] = item.word.data[63:60] == 4'(row);
           end
+          read_seq[k]++;
         end
         exp_known[k] = read_ok[k][row];
         exp_word[k]  = read_word[k][row];
       end
       if (row == 3) majority();
-      if (row == WORDS_PER_FRAME - 1) finish_tick(now);
+      if (row == WORDS_PER_FRAME - 1) finish_tick(now, lane_en);
       else row++;
     endfunction
 
@@ -764,11 +757,9 @@ package wv_rx_tb_pkg;
         base_seq[lane]++;
       end
 
-      // frame parse for start-up
       if (index == 0) begin
         parse_count[lane] = 1;
         parse_w0_seq[lane] = seq;
-        parse_w0_cycle[lane] = now;
         parse_words[lane][0] = word;
       end else if (parse_count[lane] > 0 && index == parse_count[lane]) begin
         parse_words[lane][index] = word;
@@ -777,33 +768,31 @@ package wv_rx_tb_pkg;
         parse_count[lane] = 0;
       end
       if (parse_count[lane] == WORDS_PER_FRAME) begin
+        frame_seen_t frame;
         parse_count[lane] = 0;
-        latest_valid[lane] = 1'b1;
-        latest_good[lane] = frame_crc(parse_words[lane]) == carried_crc(parse_words[lane]) &&
+        frame.last_cycle = now;
+        frame.first_seq = parse_w0_seq[lane];
+        frame.tick = carried_tick(parse_words[lane]);
+        frame.good = frame_crc(parse_words[lane]) == carried_crc(parse_words[lane]) &&
             parse_words[lane][SB_LANE_ID].sideband == 4'(lane);
-        latest_tick[lane] = carried_tick(parse_words[lane]);
-        latest_w0_cycle[lane] = parse_w0_cycle[lane];
-        latest_w0_seq[lane] = parse_w0_seq[lane];
-        latest_c15[lane] = now;
+        completed[lane].push_back(frame);
       end
-
-      if (index == 0) begin
-        note(now, $sformatf("lane %0d word 0 of tick %0d", lane, word.sideband));
-        w0_cycle[lane] = now;
-        w0_seq[lane]   = seq;
-        consider_word0(lane, now, seq);
-      end
-      if (late_wait[lane] && seq == late_seq[lane] + 3) decide_late_wait(lane);
     endfunction
 
     function automatic void step(longint now, pin_t pins[NUM_LANES], logic [NUM_LANES-1:0] lane_en,
                                  bit realign);
+      bit reading;
       exp_row_valid = 1'b0;
       exp_rec_valid = 1'b0;
       for (int k = 0; k < NUM_LANES; k++) exp_known[k] = 1'b0;
-      if (realign && state == ALIGN_RUN) pending_realign = 1'b1;
 
-      if (state == ALIGN_RUN && now == r_next) boundary(now, lane_en);
+      // scheduled state changes
+      if (idle_at == now) begin
+        note(now, "idle");
+        to_idle(now);
+      end
+      if (collect_at == now) state = ALIGN_COLLECT;
+      if (run_at == now) state = ALIGN_RUN;
 
       for (int k = 0; k < NUM_LANES; k++) begin
         if (pins[k].valid) begin
@@ -811,29 +800,48 @@ package wv_rx_tb_pkg;
           word.data = pins[k].data;
           word.sideband = pins[k].sideband;
           take_word(now, k, word);
-          if (state == ALIGN_IDLE && lane_en[k] && latest_valid[k] && latest_good[k]
-              && latest_c15[k] == now && now >= idle_since) begin
-            state = ALIGN_COLLECT;
-            c15_first = now;
-            collect_end = now + FRAME_CYCLES;
-            note(now, $sformatf("collect after good frame on lane %0d", k));
-          end
         end
       end
 
-      if (state == ALIGN_COLLECT && now == collect_end) align(now, lane_en);
-
-      if (state == ALIGN_RUN && row >= 0) read_row(now);
-
+      // good frames two cycles old, on lanes enabled now
       for (int k = 0; k < NUM_LANES; k++) begin
-        if (late_pending[k] && now == late_boundary[k] - 1) decide_stretch(k);
+        while (completed[k].size() > 0 && completed[k][0].last_cycle <= now - 2) begin
+          frame_seen_t frame = completed[k].pop_front();
+          if (frame.last_cycle == now - 2 && frame.good && lane_en[k]
+              && frame.last_cycle >= idle_since - 2) begin
+            offered[k].push_back(frame);
+            if (state == ALIGN_IDLE && collect_at < 0 && idle_at < 0) begin
+              c15_first  = frame.last_cycle;
+              collect_at = now + 1;
+              choose_at  = c15_first + CHOOSE_AFTER;
+              note(now, $sformatf("first good frame on lane %0d ends in %0d", k, c15_first));
+            end
+          end
+        end
+        while (offered[k].size() > 4) void'(offered[k].pop_front());
       end
 
-      case (state)
-        ALIGN_IDLE: state_mask = 1;
-        ALIGN_COLLECT: state_mask = 2;
-        default: state_mask = (r_cur < 0) ? 6 : 4;
-      endcase
+      // a realign lets a tick in progress complete, otherwise the aligner is idle next cycle
+      reading = state == ALIGN_RUN && (row >= 0 || now == r_next);
+      if (realign) begin
+        if (reading) pending_realign = 1'b1;
+        else idle_at = now + 1;
+        note(now, $sformatf("realign%s", reading ? " during a tick" : ""));
+      end
+
+      if (now == choose_at && collect_at >= 0 && idle_at < 0) choose(now);
+      if (state == ALIGN_RUN && now == r_next) begin
+        if (r_cur < 0) first_boundary(now);
+        else boundary(now);
+      end
+      if (state == ALIGN_RUN && row >= 0) read_row(now, lane_en);
+      lane_en_before = lane_en;
+
+      exp_in_sync = idle_at == now + 1 ? '0 : shown_in_sync;
+      if (idle_at == now + 1) state_mask = 1 << ALIGN_IDLE;
+      else if (run_at == now + 1) state_mask = 1 << ALIGN_RUN;
+      else if (collect_at == now + 1) state_mask = 1 << ALIGN_COLLECT;
+      else state_mask = 1 << state;
     endfunction
   endclass
 

@@ -451,6 +451,312 @@ task automatic test_reset_traffic();
   expect_at_least("start-up", model.n_starts, 1);
 endtask
 
+task automatic run_until(longint target);
+  while (cycle < target) step();
+endtask
+
+// until the model has seen the first good frame of a start-up
+task automatic wait_first_good();
+  longint limit = cycle + 200;
+  while (model.c15_first < 0 && cycle < limit) step();
+  if (model.c15_first < 0) fail("the model saw no good frame");
+endtask
+
+// until the next row 0 is read, so the model shows the lanes in sync at the start of that tick
+task automatic run_to_row0();
+  longint previous = model.r_cur;
+  longint limit = cycle + 64;
+  while (model.r_cur == previous && cycle < limit) step();
+  if (model.r_cur == previous) fail("no tick started");
+endtask
+
+// until a word with the given index arrives on a lane in the given cycle or later
+task automatic wait_word(int lane, int index, longint earliest);
+  longint limit = cycle + 64;
+  while (cycle < limit) begin
+    int last = model.arrivals[lane].size() - 1;
+    if (last >= 0 && model.arrivals[lane][last].cycle >= earliest
+        && model.arrivals[lane][last].cycle == cycle - 1
+        && model.arrivals[lane][last].word.data[63:60] == 4'(index))
+      break;
+    step();
+  end
+  if (cycle >= limit) fail($sformatf("no word %0d on lane %0d", index, lane));
+endtask
+
+task automatic wait_slip(int lane);
+  longint limit = cycle + 16 * 16;
+  run_ticks(1);
+  while (!model.slipped[lane] && cycle < limit) run_ticks(1);
+  if (!model.slipped[lane]) fail($sformatf("model did not slip lane %0d", lane));
+endtask
+
+task automatic wait_join(int lane);
+  longint limit = cycle + 16 * 16;
+  run_to_row0();
+  while (!model.insync_start[lane] && cycle < limit) run_to_row0();
+  if (!model.insync_start[lane]) fail($sformatf("model did not join lane %0d", lane));
+endtask
+
+function automatic void late_frame(int lane, int frame, int late);
+  frame_mods_t mods = no_mods();
+  mods.idle_before = late;
+  set_mods(lane, frame, mods);
+endfunction
+
+function automatic void expect_delay(int lane, int wanted);
+  if (!model.in_sync[lane] || model.delay[lane] != wanted)
+    fail($sformatf(
+         "model has lane %0d %s with read delay %0d, wanted in sync with %0d",
+         lane,
+         model.in_sync[lane] ? "in sync" : "out of sync",
+         model.delay[lane],
+         wanted
+         ));
+endfunction
+
+function automatic void expect_out(int lane);
+  if (model.in_sync[lane]) fail($sformatf("model has lane %0d in sync", lane));
+endfunction
+
+// three lanes late in one tick: all accepted, then one refused, then one refused for a joining lane
+task automatic test_several_late();
+  int skews[NUM_LANES];
+  int frame;
+  int stretches;
+  int refusals;
+  frame_mods_t mods;
+
+  foreach (skews[k]) skews[k] = 0;
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(2);
+  frame = future_frame();
+  late_frame(1, frame, 2);
+  late_frame(4, frame, 5);
+  late_frame(6, frame, 7);
+  stretches = model.n_stretch;
+  run_ticks(5);
+  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 7)
+    fail("model did not stretch once by 7");
+  expect_delay(6, 1);
+  expect_delay(4, 3);
+  expect_delay(1, 6);
+  foreach (skews[k]) if (k != 1 && k != 4 && k != 6) expect_delay(k, 8);
+
+  // lane 0 waits four words, so lateness up to 5 is allowed and lane 7 is refused
+  skews = '{0, 3, 3, 3, 3, 3, 3, 3};
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(2);
+  frame = future_frame();
+  late_frame(2, frame, 2);
+  late_frame(5, frame, 5);
+  late_frame(7, frame, 7);
+  stretches = model.n_stretch;
+  refusals  = model.n_skew;
+  run_ticks(7);
+  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 5)
+    fail("model did not stretch once by 5");
+  expect_at_least("skew error", model.n_skew - refusals, 3);
+  expect_delay(5, 1);
+  expect_delay(2, 4);
+  expect_delay(0, 9);
+  expect_out(7);
+  mods = no_mods();
+  mods.idle_before = 6;
+  mods.jump = 1;
+  set_mods(7, future_frame(), mods);
+  run_ticks(5);
+  expect_delay(7, 9);
+
+  // lane 0 would join with read delay 7, so lane 2 late by 3 is refused without a stretch
+  skews = '{0, 6, 6, 6, 6, 6, 6, 6};
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(2);
+  frame = future_frame();
+  mods = no_mods();
+  mods.glitch = 16'h0100;
+  set_mods(0, frame, mods);
+  late_frame(2, frame, 3);
+  stretches = model.n_stretch;
+  refusals  = model.n_skew;
+  wait_slip(0);
+  wait_join(0);
+  run_ticks(1);
+  if (model.n_stretch != stretches) fail("model stretched");
+  expect_at_least("skew error", model.n_skew - refusals, 2);
+  expect_delay(0, 7);
+  expect_out(2);
+  mods = no_mods();
+  mods.idle_before = 13;
+  mods.jump = 1;
+  set_mods(2, future_frame(), mods);
+  run_ticks(5);
+  expect_delay(2, 1);
+endtask
+
+// lane enables that change while the aligner collects
+task automatic test_collect_enable();
+  int skews[NUM_LANES];
+  longint first;
+
+  // lane 2 is enabled during collect, in time for its frame to take part
+  foreach (skews[k]) skews[k] = 0;
+  skews[2] = 8;
+  ctrl_rx_lane_en = 8'hFB;
+  begin_lanes(skews);
+  wait_first_good();
+  first = model.c15_first;
+  run_until(first + 5);
+  ctrl_rx_lane_en[2] = 1'b1;
+  wait_run();
+  if (model.read_point != 2 || !model.insync_start[2])
+    fail("model did not take lane 2 as the read point");
+  expect_delay(2, 1);
+  expect_delay(0, 9);
+  run_ticks(4);
+
+  // lane 4 is enabled only after its frame, lane 7 takes part and is disabled before row 0
+  skews = '{0, 0, 0, 0, 0, 0, 0, 5};
+  ctrl_rx_lane_en = 8'hEF;
+  begin_lanes(skews);
+  wait_first_good();
+  first = model.c15_first;
+  wait_word(4, 15, first);
+  run(4);
+  ctrl_rx_lane_en[4] = 1'b1;
+  wait_word(7, 15, first);
+  run(6);
+  ctrl_rx_lane_en[7] = 1'b0;
+  wait_run();
+  if (model.read_point != 7) fail("model did not take lane 7 as the read point");
+  if (model.insync_start[4] || model.insync_start[7]) fail("model started with lane 4 or 7");
+  expect_delay(0, 6);
+  run_to_row0();
+  expect_delay(4, 6);
+  run_ticks(2);
+  to_mid_tick();
+  ctrl_rx_lane_en[7] = 1'b1;
+  run_ticks(3);
+  expect_delay(7, 1);
+  run_ticks(2);
+endtask
+
+// word 0 readable exactly 8 cycles after row 0: late when its tick number matches, else a join
+task automatic test_rejoin_exact8();
+  int skews[NUM_LANES];
+  int frame;
+  int stretches;
+  frame_mods_t mods;
+
+  // late by 8 with the right tick number
+  foreach (skews[k]) skews[k] = 0;
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(2);
+  stretches = model.n_stretch;
+  late_frame(3, future_frame(), 8);
+  wait_slip(3);
+  wait_join(3);
+  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 8)
+    fail("model did not stretch once by 8");
+  expect_delay(3, 1);
+  expect_delay(0, 9);
+
+  // a lane 8 cycles early carries the next tick number, so it joins with read delay 9
+  stretches = model.n_stretch;
+  mods = no_mods();
+  mods.glitch = 16'h0010;
+  set_mods(0, future_frame(), mods);
+  wait_slip(0);
+  wait_join(0);
+  if (model.n_stretch != stretches) fail("model stretched");
+  expect_delay(0, 9);
+  run_ticks(2);
+
+  // words 0 to 3 complete only in r + 13
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(2);
+  stretches = model.n_stretch;
+  frame = future_frame();
+  late_frame(3, frame, 8);
+  mods = no_mods();
+  mods.gap_word = 2;
+  mods.gap_length = 4;
+  set_mods(3, frame + 1, mods);
+  wait_slip(3);
+  wait_join(3);
+  if (model.n_stretch != stretches) fail("model stretched for words that came too late");
+  expect_delay(3, 9);
+  mods = no_mods();
+  mods.idle_before = 4;
+  mods.jump = 1;
+  set_mods(3, future_frame(), mods);
+  run_ticks(6);
+  expect_delay(3, 1);
+
+  // words 0 to 3 in time with another tick number, then the next frame late by 8
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(2);
+  stretches = model.n_stretch;
+  frame = future_frame();
+  late_frame(3, frame, 8);
+  mods = no_mods();
+  mods.glitch = 16'h8000;
+  set_mods(3, frame + 1, mods);
+  wait_slip(3);
+  wait_join(3);
+  if (model.n_stretch != stretches) fail("model stretched for a wrong tick number");
+  expect_delay(3, 9);
+  wait_slip(3);
+  wait_join(3);
+  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 8)
+    fail("model did not stretch once by 8");
+  expect_delay(3, 1);
+  run_ticks(2);
+endtask
+
+// a lane that slips is out for the next tick although its word 0 falls in that tick's window
+task automatic test_slip_boundary();
+  int skews[NUM_LANES];
+  random_skews(skews, 8);
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(2);
+  for (int round = 0; round < 12; round++) begin
+    int lane = round < 4 ? read_point_lane() : $urandom_range(NUM_LANES - 1, 0);
+    int slips = model.n_slip;
+    frame_mods_t mods = no_mods();
+    longint seq;
+    longint arrival;
+    case (round % 3)
+      0: begin
+        mods.index_word  = 15;
+        mods.index_value = 4'd3;
+      end
+      1: mods.glitch = 16'(1 << $urandom_range(15, 0));
+      default: mods.drop_from = 14;
+    endcase
+    if (lane < 0) lane = 0;
+    set_mods(lane, future_frame(), mods);
+    while (model.n_slip == slips && cycle < 400000) run_ticks(1);
+    if (!model.slipped[lane]) fail($sformatf("model did not slip lane %0d", lane));
+    run_to_row0();
+    model.newest_word0(lane, model.r_cur - 2, seq, arrival);
+    if (seq < 0 || arrival < model.r_cur - 10)
+      fail($sformatf("lane %0d has no word 0 in the window of the tick after its slip", lane));
+    if (model.insync_start[lane]) fail($sformatf("model rejoined lane %0d at once", lane));
+    run_to_row0();
+    if (!model.insync_start[lane])
+      fail($sformatf("model did not rejoin lane %0d a tick later", lane));
+    run_ticks(2);
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "static_skew": test_static_skew();
@@ -476,6 +782,10 @@ task automatic run_test(string name);
     "startup_bad": test_startup_bad();
     "random": test_random();
     "reset_traffic": test_reset_traffic();
+    "several_late": test_several_late();
+    "collect_enable": test_collect_enable();
+    "rejoin_exact8": test_rejoin_exact8();
+    "slip_boundary": test_slip_boundary();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -229,7 +229,8 @@ Start-up
 ~~~~~~~~
 
 A frame is good as defined under Lane framing. Let f be the cycle in which word
-15 arrives of the first good frame on an enabled lane, counting only frames whose
+15 arrives of the first good frame on a lane that is enabled two cycles later,
+counting only frames whose
 word 15 arrives in cycle i − 2 or later when the aligner became idle in cycle i.
 The aligner enters collect in cycle f + 3. Every lane that has a good frame whose
 word 15 arrives in one of the cycles f to f + 15, and that is enabled two cycles
@@ -249,8 +250,9 @@ e_L + 1 + 16·m, and its row 0 is read two cycles later, in cycle r. The aligner
 enters run in cycle r, which lies 26 to 41 cycles after f. In cycle r every
 member of the set that is enabled in cycle r − 1 joins, when its newest word 0
 arrived in one of the cycles r − 10 to r − 2, with the read delay that word has.
-Every other lane is out of sync. With static skew the read-point lane joins with
-read delay 1.
+Every other lane is out of sync and, when it is enabled in cycle r − 1, searches
+during the first tick. With static skew the read-point lane joins with read
+delay 1.
 
 Running
 ~~~~~~~
@@ -300,7 +302,8 @@ d from 1 to 7. With x = r_T + 8 the lane is late by 8 only when words 0 to 3 of
 that frame arrive in order by cycle r_T + 12 and carry the aligner's tick number
 of T. Otherwise that word 0 joins T + 1 with read delay 9 by the rule above.
 
-In the cycle in which row 15 of T is read, the aligner decides the stretch. Let
+In the cycle in which row 15 of T is read, the aligner decides the stretch,
+taking as each lane's newest word 0 the newest that arrived by cycle r_T + 14. Let
 n be the number of words of a lane in its FIFO that were written before that
 cycle and not read before it, the word of row 15 included. For a lane without
 gaps n equals its read delay. A lateness d is allowed when
@@ -316,8 +319,10 @@ counts one, and the lane is tried again with its next word 0. The stretch d is
 the largest accepted lateness. Row 0 of T + 1 is then read in cycle
 r_T + 16 + d instead of r_T + 16, every later row moves with it, and t_{T+1} is
 t_T + 16 + d. The frame of T + 1 carries the stretched flag, and ``STRETCHES``
-counts one. The accepted lanes join at that row 0, and a lane that is late by d
-joins with read delay 1 and becomes the read-point lane. When a realign ends the
+counts one. The accepted lanes join at that row 0 with their read position on
+the word that follows the 16 words of the late frame, so a lane that is late by
+d and sends without gaps joins with read delay 1 and becomes the read-point
+lane. When a realign ends the
 run with tick T, no lane is refused and no stretch is made.
 
 A lane that joins is checked like any other lane in that tick. When no lane is
@@ -337,7 +342,8 @@ Writing 1 to ``CTRL.REALIGN`` returns the aligner to idle. Let w be the access
 cycle of the write. When a row of tick T is read in cycle w, tick T completes
 with its frame and the aligner is idle from cycle t_T + 3. Otherwise, during a
 stretch, in idle or in collect, it is idle from cycle w + 1. Every lane is then
-out of sync, and start-up begins again.
+out of sync, the in-sync mask is zero from that cycle, and start-up begins
+again.
 
 ``LANE_EN`` reaches the aligner one cycle after the access cycle of its write.
 In run the aligner samples it in the cycle in which row 15 of tick T is read,

@@ -20,6 +20,7 @@ module wv_cand_builder
 
   localparam int unsigned NUM_CORE = CORE_LAST - CORE_FIRST + 1;
   localparam int unsigned PRODUCT_W = G_W + EM_T_W;
+  localparam int unsigned HT_LOW_W = HT_W / 2;
 
   window_row_t                            windows_s1;
   logic                                   sample_s1;
@@ -49,7 +50,7 @@ module wv_cand_builder
   logic                                   slots_first_s3;
   logic                                   slots_last_s3;
 
-  logic        [       HT_W-1:0]          ht_row_sum_s3;
+  logic        [       HT_W-1:0]          ht_total_s3;
   logic        [       HT_W-1:0]          ht_total_s4;
 
   assign windows_s1 = engine_cand_windows;
@@ -156,19 +157,57 @@ module wv_cand_builder
   assign cand_sorter_last  = slots_last_s3;
   assign cand_jet_slots    = jet_slots_s3;
 
-  // H_T over every jet above its threshold, sent or not
+  // H_T over every jet above its threshold, sent or not. The row and the running total are
+  // reduced in carry-save form and resolved by a carry-select add, to keep the carry chain short.
   always_comb begin
-    ht_row_sum_s3 = '0;
+    logic [NUM_PAIRS:0][HT_W-1:0] terms;
+    logic [HT_W-1:0] sum;
+    logic [HT_W-1:0] carry;
+    logic [HT_LOW_W:0] low;
+    logic [HT_W-HT_LOW_W-1:0] high_without_carry;
+    logic [HT_W-HT_LOW_W-1:0] high_with_carry;
+    int count;
+
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (ht_slots_s3[p]) begin
-        ht_row_sum_s3 = ht_row_sum_s3 + HT_W'(jet_slots_s3[p].value);
-      end
+      terms[p] = ht_slots_s3[p] ? HT_W'(jet_slots_s3[p].value) : '0;
     end
+    terms[NUM_PAIRS] = slots_first_s3 ? '0 : ht_total_s4;
+
+    // carry-save reduction
+    count = NUM_PAIRS + 1;
+    while (count > 2) begin
+      int kept;
+      kept = 0;
+      for (int t = 0; t + 2 < count; t += 3) begin
+        logic [HT_W-1:0] a;
+        logic [HT_W-1:0] b;
+        logic [HT_W-1:0] c;
+        a = terms[t];
+        b = terms[t+1];
+        c = terms[t+2];
+        terms[kept] = a ^ b ^ c;
+        terms[kept+1] = ((a & b) | (a & c) | (b & c)) << 1;
+        kept += 2;
+      end
+      for (int t = count - count % 3; t < count; t++) begin
+        terms[kept] = terms[t];
+        kept++;
+      end
+      count = kept;
+    end
+
+    // carry-select add
+    sum = terms[0];
+    carry = terms[1];
+    low = {1'b0, sum[HT_LOW_W-1:0]} + {1'b0, carry[HT_LOW_W-1:0]};
+    high_without_carry = sum[HT_W-1:HT_LOW_W] + carry[HT_W-1:HT_LOW_W];
+    high_with_carry = sum[HT_W-1:HT_LOW_W] + carry[HT_W-1:HT_LOW_W] + 1'b1;
+    ht_total_s3 = {low[HT_LOW_W] ? high_with_carry : high_without_carry, low[HT_LOW_W-1:0]};
   end
 
   always_ff @(posedge clk) begin
     if (slots_valid_s3) begin
-      ht_total_s4 <= (slots_first_s3 ? '0 : ht_total_s4) + ht_row_sum_s3;
+      ht_total_s4 <= ht_total_s3;
     end
   end
 
@@ -177,6 +216,7 @@ module wv_cand_builder
   // e/gamma clusters
   if (EG_EN) begin : g_eg
     localparam int unsigned ISO_W = J_W + 1;
+    localparam int unsigned SIGN_TREE_W = 1 << $clog2(PRODUCT_W);
 
     logic  [        G_W-1:0]          eg_thr_tick;
     logic  [     EM_T_W-1:0]          em_cut_tick;
@@ -209,6 +249,72 @@ module wv_cand_builder
       end
     end
 
+    // 256 F3 >= t G, with the product kept in carry-save form and only the sign of the
+    // difference resolved by a prefix tree, because the multiply and compare in series are too slow
+    function automatic logic em_cut_passes(input logic [G_W-1:0] f3, input logic [G_W-1:0] g,
+                                           input logic [EM_T_W-1:0] cut);
+      logic [EM_T_W-1:0][PRODUCT_W-1:0] rows;
+      logic [PRODUCT_W:0] cut_f3;
+      logic [PRODUCT_W:0] minus_sum;
+      logic [PRODUCT_W:0] minus_carry;
+      logic [PRODUCT_W:0] sum;
+      logic [PRODUCT_W:0] carry;
+      logic [PRODUCT_W:0] majority;
+      logic [SIGN_TREE_W-1:0] generate_bits;
+      logic [SIGN_TREE_W-1:0] propagate_bits;
+      int count;
+
+      // product rows reduced to two
+      for (int i = 0; i < EM_T_W; i++) begin
+        rows[i] = cut[i] ? PRODUCT_W'(g) << i : '0;
+      end
+      count = EM_T_W;
+      while (count > 2) begin
+        int kept;
+        kept = 0;
+        for (int r = 0; r + 2 < count; r += 3) begin
+          logic [PRODUCT_W-1:0] a;
+          logic [PRODUCT_W-1:0] b;
+          logic [PRODUCT_W-1:0] c;
+          a = rows[r];
+          b = rows[r+1];
+          c = rows[r+2];
+          rows[kept] = a ^ b ^ c;
+          rows[kept+1] = ((a & b) | (a & c) | (b & c)) << 1;
+          kept += 2;
+        end
+        for (int r = count - count % 3; r < count; r++) begin
+          rows[kept] = rows[r];
+          kept++;
+        end
+        count = kept;
+      end
+
+      // 256 F3 minus both rows, the two's complement ones added as the carry-in and bit 0
+      cut_f3 = (PRODUCT_W + 1)'({f3, 8'd0});
+      minus_sum = ~(PRODUCT_W + 1)'(rows[0]);
+      minus_carry = ~(PRODUCT_W + 1)'(rows[1]);
+      sum = cut_f3 ^ minus_sum ^ minus_carry;
+      majority = (cut_f3 & minus_sum) | (cut_f3 & minus_carry) | (minus_sum & minus_carry);
+      carry = (majority << 1) | (PRODUCT_W + 1)'(1);
+
+      // carry into the sign bit
+      generate_bits = '0;
+      propagate_bits = '1;
+      for (int i = 0; i < PRODUCT_W; i++) begin
+        generate_bits[i]  = sum[i] & carry[i];
+        propagate_bits[i] = sum[i] | carry[i];
+      end
+      generate_bits[0] = generate_bits[0] | propagate_bits[0];
+      for (int width = 1; width < SIGN_TREE_W; width = 2 * width) begin
+        for (int i = 0; i < SIGN_TREE_W; i += 2 * width) begin
+          generate_bits[i]  = generate_bits[i+width] | (propagate_bits[i+width] & generate_bits[i]);
+          propagate_bits[i] = propagate_bits[i+width] & propagate_bits[i];
+        end
+      end
+      return !(sum[PRODUCT_W] ^ carry[PRODUCT_W] ^ generate_bits[0]);
+    endfunction
+
     // EM cut and isolation
     always_comb begin
       for (int i = 0; i < NUM_CENTRES; i++) begin
@@ -218,8 +324,7 @@ module wv_cand_builder
         eg_sat_s1[q] = windows_s1.windows[q+1].g_sat;
         f3_s1[q] = windows_s1.windows[q+1].f3;
         eg_pass_s1[q] = (windows_s1.windows[q+1].g >= eg_thr_tick) &&
-            ({windows_s1.windows[q+1].f3, 8'd0} >=
-             PRODUCT_W'(windows_s1.windows[q+1].g) * PRODUCT_W'(em_cut_tick));
+            em_cut_passes(windows_s1.windows[q+1].f3, windows_s1.windows[q+1].g, em_cut_tick);
         iso_s1[q] = ISO_W'(windows_s1.windows[q+1].j) <=
             ISO_W'(windows_s1.windows[q+1].g) + ISO_W'(iso_thr_tick);
       end

@@ -13,39 +13,41 @@ module wv_solver_column
 
   localparam logic signed [SOLVE_W-1:0] ROUND_HALF = SOLVE_W'(1) <<< (COEF_FRAC - 1);
   localparam int unsigned QUOT_W = SOLVE_W - COEF_FRAC;
+  localparam int unsigned SUB_SLICES = 2;
+  localparam int unsigned COEF_SLICES = 2;
+  localparam int unsigned SUB_SLICE_W = SUB_W / SUB_SLICES;
+  localparam int unsigned COEF_SLICE_W = COEF_W / COEF_SLICES;
+  localparam int unsigned NUM_PARTS = SUB_SLICES * COEF_SLICES;
+  localparam int unsigned PART_W = SUB_SLICE_W + COEF_SLICE_W + 2;
 
-  logic signed [ SUB_W-1:0] s_diff_s0;
-  logic signed [ SUB_W-1:0] c_diff_s0;
-  logic                     sat_s0;
+  logic signed [    SUB_W-1:0]             s_diff_s0;
+  logic signed [    SUB_W-1:0]             c_diff_s0;
+  logic                                    sat_s0;
 
-  logic signed [ SUB_W-1:0] s_diff_s1;
-  logic signed [ SUB_W-1:0] c_diff_s1;
-  logic                     sat_s1;
-  logic        [COEF_W-1:0] a_s_s1;
-  logic        [COEF_W-1:0] a_c_s1;
-  logic        [COEF_W-1:0] b_s_s1;
-  logic        [COEF_W-1:0] b_c_s1;
+  logic signed [    SUB_W-1:0]             s_diff_s1;
+  logic signed [    SUB_W-1:0]             c_diff_s1;
+  logic                                    sat_s1;
+  logic        [   COEF_W-1:0]             a_s_s1;
+  logic        [   COEF_W-1:0]             a_c_s1;
+  logic        [   COEF_W-1:0]             b_s_s1;
+  logic        [   COEF_W-1:0]             b_c_s1;
 
-  logic signed [PROD_W-1:0] as_product_s1;
-  logic signed [PROD_W-1:0] ac_product_s1;
-  logic signed [PROD_W-1:0] bs_product_s1;
-  logic signed [PROD_W-1:0] bc_product_s1;
+  logic        [NUM_PARTS-1:0][PART_W-1:0] e_part_s1;
+  logic        [NUM_PARTS-1:0][PART_W-1:0] f_part_s1;
 
-  logic signed [PROD_W-1:0] as_product_s2;
-  logic signed [PROD_W-1:0] ac_product_s2;
-  logic signed [PROD_W-1:0] bs_product_s2;
-  logic signed [PROD_W-1:0] bc_product_s2;
-  logic                     sat_s2;
+  logic        [NUM_PARTS-1:0][PART_W-1:0] e_part_s2;
+  logic        [NUM_PARTS-1:0][PART_W-1:0] f_part_s2;
+  logic                                    sat_s2;
 
-  logic signed [QUOT_W-1:0] e_quot_s2;
-  logic signed [QUOT_W-1:0] f_quot_s2;
+  logic signed [   QUOT_W-1:0]             e_quot_s2;
+  logic signed [   QUOT_W-1:0]             f_quot_s2;
 
-  logic signed [QUOT_W-1:0] e_quot_s3;
-  logic signed [QUOT_W-1:0] f_quot_s3;
-  logic                     sat_s3;
+  logic signed [   QUOT_W-1:0]             e_quot_s3;
+  logic signed [   QUOT_W-1:0]             f_quot_s3;
+  logic                                    sat_s3;
 
-  logic        [   E_W-1:0] e_clamp_s3;
-  logic        [   F_W-1:0] f_clamp_s3;
+  logic        [      E_W-1:0]             e_clamp_s3;
+  logic        [      F_W-1:0]             f_clamp_s3;
 
   // pedestal subtraction and saturation
   assign s_diff_s0 = $signed(
@@ -72,27 +74,59 @@ module wv_solver_column
     end
   end
 
-  // products
-  assign as_product_s1 = PROD_W'(s_diff_s1) * $signed(PROD_W'(a_s_s1));
-  assign ac_product_s1 = PROD_W'(c_diff_s1) * $signed(PROD_W'(a_c_s1));
-  assign bs_product_s1 = PROD_W'(s_diff_s1) * $signed(PROD_W'(b_s_s1));
-  assign bc_product_s1 = PROD_W'(c_diff_s1) * $signed(PROD_W'(b_c_s1));
+  // each product is cut into slices of the difference and of the coefficient, and the slice
+  // products are subtracted pairwise, because a full product is too long a carry chain
+  function automatic logic signed [PART_W-1:0] sub_slice(input logic signed [SUB_W-1:0] value,
+                                                         input int unsigned index);
+    logic [SUB_SLICE_W-1:0] bits;
+    bits = SUB_SLICE_W'(value >> (index * SUB_SLICE_W));
+    if (index == SUB_SLICES - 1) begin
+      return PART_W'($signed(bits));
+    end
+    return PART_W'(bits);
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (pipe_column_load_s1) begin
-      as_product_s2 <= as_product_s1;
-      ac_product_s2 <= ac_product_s1;
-      bs_product_s2 <= bs_product_s1;
-      bc_product_s2 <= bc_product_s1;
-      sat_s2        <= sat_s1;
+  function automatic logic signed [PART_W-1:0] coef_slice(input logic [COEF_W-1:0] value,
+                                                          input int unsigned index);
+    return PART_W'(COEF_SLICE_W'(value >> (index * COEF_SLICE_W)));
+  endfunction
+
+  always_comb begin
+    for (int q = 0; q < SUB_SLICES; q++) begin
+      for (int r = 0; r < COEF_SLICES; r++) begin
+        e_part_s1[q*COEF_SLICES+r] = sub_slice(s_diff_s1, q) * coef_slice(a_s_s1, r) -
+            sub_slice(c_diff_s1, q) * coef_slice(a_c_s1, r);
+        f_part_s1[q*COEF_SLICES+r] = sub_slice(c_diff_s1, q) * coef_slice(b_c_s1, r) -
+            sub_slice(s_diff_s1, q) * coef_slice(b_s_s1, r);
+      end
     end
   end
 
-  // difference, rounding half and floor by shift
-  assign e_quot_s2 = QUOT_W'((SOLVE_W'(as_product_s2) - SOLVE_W'(ac_product_s2) + ROUND_HALF)
-      >>> COEF_FRAC);
-  assign f_quot_s2 = QUOT_W'((SOLVE_W'(bc_product_s2) - SOLVE_W'(bs_product_s2) + ROUND_HALF)
-      >>> COEF_FRAC);
+  always_ff @(posedge clk) begin
+    if (pipe_column_load_s1) begin
+      e_part_s2 <= e_part_s1;
+      f_part_s2 <= f_part_s1;
+      sat_s2    <= sat_s1;
+    end
+  end
+
+  // slices joined, rounding half and floor by shift
+  always_comb begin
+    logic signed [SOLVE_W-1:0] e_sum;
+    logic signed [SOLVE_W-1:0] f_sum;
+    e_sum = ROUND_HALF;
+    f_sum = ROUND_HALF;
+    for (int q = 0; q < SUB_SLICES; q++) begin
+      for (int r = 0; r < COEF_SLICES; r++) begin
+        e_sum = e_sum + (SOLVE_W'($signed(e_part_s2[q*COEF_SLICES+r])) <<<
+                         (q * SUB_SLICE_W + r * COEF_SLICE_W));
+        f_sum = f_sum + (SOLVE_W'($signed(f_part_s2[q*COEF_SLICES+r])) <<<
+                         (q * SUB_SLICE_W + r * COEF_SLICE_W));
+      end
+    end
+    e_quot_s2 = QUOT_W'(e_sum >>> COEF_FRAC);
+    f_quot_s2 = QUOT_W'(f_sum >>> COEF_FRAC);
+  end
 
   always_ff @(posedge clk) begin
     if (pipe_column_load_s2) begin

@@ -332,11 +332,15 @@ valid bit and row number travel beside the columns in reset registers.
      - s, c, saturation, aS, aC, bS, bC
    * - product
      - t − 11 + k
-     - aS·s, aC·c, bS·s, bC·c (16 × 14 signed by unsigned)
-     - four 30-bit signed products
+     - s and c cut into two 8-bit slices (the upper one signed), each
+       coefficient into two 7-bit slices, and the slice products combined into
+       four differences for e (s_q·aS_r − c_q·aC_r) and four for f
+       (c_q·bC_r − s_q·bS_r)
+     - eight 17-bit signed slice differences
    * - sum
      - t − 10 + k
-     - e + 2^12 and f + 2^12 (31-bit), arithmetic shift right by 13
+     - the four slice differences of e shifted by 8q + 7r, plus 2^12, in 31
+       bits, and the same for f, arithmetic shift right by 13
      - two 18-bit signed quotients
    * - clamp
      - t − 9 + k
@@ -354,8 +358,10 @@ valid bit and row number travel beside the columns in reset registers.
 The products are exact. s lies between −1023 and 32767, so every product fits
 30 signed bits, and e and f fit 31 bits. Adding 2^12 and shifting right by 13
 bits gives floor((e + 2^12) / 2^13), the one rounding of the solve, with no
-divide. E is clamped first, and F is then clamped to the clamped E. Each stage
-holds at most one 31-bit carry-propagate add or one multiply.
+divide. E is clamped first, and F is then clamped to the clamped E. The
+products are cut into slices so that the product stage holds only 8 × 7-bit
+products and 17-bit differences, and the sum stage one 31-bit add of four
+terms.
 
 Verdict hold
 ~~~~~~~~~~~~
@@ -442,7 +448,8 @@ The builder works on the window row of centre r in two stages.
 
 Stage A (cycle t + 6 + r) compares every core window with the thresholds: J
 with ``JET_THR`` and ``HT_THR``, G with ``EG_THR``, the EM cut
-256·F3 ≥ t·G as an exact 28-bit compare, and the isolation J ≤ G + ``ISO_THR``
+256·F3 ≥ t·G as an exact 28-bit compare (the product t·G stays in carry-save
+form and only the sign of the difference is resolved), and the isolation J ≤ G + ``ISO_THR``
 in 22 bits. The horizontal neighbour compares of the row are made here as well.
 The thresholds are taken from ``ctrl_cand_thresholds`` into the builder's own
 register at the end of cycle t + 8, when centre row 2 is in stage A. No core
@@ -465,7 +472,8 @@ The slots of core row r are registered and presented to both sorters in cycle
 t + 8 + r, with a first-row strobe for row 3 and a last-row strobe for row 12.
 In the same cycle the builder adds the J of every jet slot that passed
 ``HT_THR`` into H_T, which therefore covers every jet of the tick, sent or
-not. No two maxima touch, so at most 25 jets fit in the core and H_T fits 26
+not. The five slots and the running total are added in carry-save form and
+resolved by a carry-select add. No two maxima touch, so at most 25 jets fit in the core and H_T fits 26
 bits.
 
 Sorters
@@ -478,18 +486,19 @@ and key width, and both instances use a list of 8 and 5 inputs, with a key of
 because the list after row r is the old list of row r + 1 in the next cycle.
 
 Each old entry is compared with each new slot (40 compares) and the new slots
-among themselves (10 compares). The rank of an entry is the number of entries
-that beat it. An old entry at place i has rank i plus the number of new slots
-that beat it, and a new slot counts the old entries and other slots that beat
-it. Place k of the new list then takes the entry of rank k. An old entry wins a
+among themselves (10 compares), each a prefix tree over the key. The place of
+an old entry at place i is i plus the number of new slots that beat it. The
+list is sorted with its valid entries first, so the number of old entries that
+beat a new slot is read where the old entries' wins end, and its place is that
+number plus the new slots ahead of it. Both counts are kept one-hot, and place
+k of the new list selects the one valid entry whose place is k. An old entry wins a
 tie against a new slot, and a lower slot wins against a higher one. The rows
 arrive in order and the slots are in column order, so this is exactly the
 specified order of value, then row, then column. The list is dropped at the
 first core row, and empty places carry zeros, so unused words of the frame are
 zero.
 
-The merge is the longest path of the back end: a key compare, a count of up to
-12 bits and a select among at most 11 entries. The list of row 12 is in the
+The list of row 12 is in the
 register in cycle t + 21 and stays there until the merge of core row 3 of the
 next tick.
 
@@ -587,8 +596,6 @@ Back-end widths
      - 23
    * - H_T
      - 26
-   * - sorter rank
-     - 4
 
 Control
 -------
@@ -904,8 +911,8 @@ one RAM macro. Data storage is not reset, and the reset column names what is.
      - 17,408
      - no
    * - tower solver
-     - datapath registers, 16 × 280
-     - 4,480
+     - datapath registers, 16 × 296
+     - 4,736
      - no
    * - tower solver
      - verdict hold, 11 × 16 × 33

@@ -359,7 +359,7 @@ The products are exact. s lies between −1023 and 32767, so every product fits
 30 signed bits, and e and f fit 31 bits. Adding 2^12 and shifting right by 13
 bits gives floor((e + 2^12) / 2^13), the one rounding of the solve, with no
 divide. E is clamped first, and F is then clamped to the clamped E. The
-products are cut into slices so that the product stage holds only 8 × 7-bit
+products are cut into slices so that the product stage holds only 8-bit by 7-bit
 products and 17-bit differences, and the sum stage one 31-bit add of four
 terms.
 

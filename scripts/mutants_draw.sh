@@ -406,6 +406,7 @@ for class in control datapath; do
     NR == FNR { if (!/^#/ && NF) used[$4 "\t" $5] = 1; next }
     $3 == class && !(($1 "\t" $2) in used)' "$table" "$candidates" >"$work/$class.tsv"
 
+  # the first operator whose fault passes lint
   while ((need > 0)) && IFS=$'\t' read -r file line _ build old; do
     for name in $operator_names; do
       new=$(awk -v name="$name" "$mutate_awk"' { print mutation($0, name) }' <<<"$old")
@@ -418,6 +419,8 @@ for class in control datapath; do
         bench=top
         test=random
       fi
+      # every row runs in the event-driven simulator, which builds a bench in seconds
+      # where a Verilator build takes up to a minute
       last_id=$((last_id + 1))
       printf '%d\t%s\t%s\t%s\t%d\t%s\t%s\t%s\t%s\t%s\tsim\t1\n' \
         "$last_id" "$unit" "$class" "$file" "$line" "$old" "$new" "$bench" "$test" "$build" >>"$rows"

@@ -375,15 +375,22 @@ The hold is a plain shift structure of 11 rows of 16 towers (E, F and
 saturation, 33 bits each). Its data registers load only when the row before
 them is valid and are not reset. Only the valid bits and row numbers are reset.
 
+The receiver holds its record register from the cycle after row 15 is read
+until the next tick's row 15, so its lane-fail mask is valid at the exit for
+all 16 rows of the tick. The hold masks with it directly, and the tower of
+column c leaves as zero (E, F and the saturation flag) when lane c/2 has failed.
+Nothing else sits between the hold registers and the window engine's adders,
+which keeps the record select and the row valid off that path. Towers of an
+unconfigured tick are zeroed as they enter the hold, from a configured bit that
+travels with each row from the coefficient stage. Towers of an idle cycle carry
+no meaning, and the window engine ignores them.
+
 A record register loads the complete tick record (receiver fields, epoch and
 configured bit) when ``rx_solver_rec_valid`` is high. In that cycle the
-register still holds the previous tick, so the record and the mask for row 0
-are taken straight from the receiver, and rows 1 to 15 use the register. The
-tower of column c is passed when the exit row is valid, the tick is configured
-and lane c/2 has not failed. Otherwise E, F and the saturation flag are zero,
-so idle cycles also show zero towers. ``hold_engine_rec`` shows the record of
-the tick whose row is at the exit, from t + 3 until row 0 of the next tick
-leaves.
+register still holds the previous tick, so the record for row 0 is taken
+straight from the receiver, and rows 1 to 15 use the register.
+``hold_engine_rec`` shows the record of the tick whose row is at the exit, from
+t + 3 until row 0 of the next tick leaves.
 
 Solver checks
 ~~~~~~~~~~~~~
@@ -395,7 +402,7 @@ passes the coefficient stage. It asserts that ``solver_ctrl_copy_next`` is high
 exactly in the cycle before each copy while the aligner state holds, that the
 epoch steps by one per copy, that the exit delay is 15 cycles for every row,
 that every row leaves with the epoch of the set it read, and that failing
-lanes, unconfigured ticks and idle cycles show zero towers.
+lanes and unconfigured ticks show zero towers.
 
 Back end
 --------

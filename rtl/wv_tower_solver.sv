@@ -54,6 +54,10 @@ module wv_tower_solver
   logic                                     valid_s2;
   logic                                     valid_s3;
   logic                                     valid_s4;
+  logic                                     configured_s1;
+  logic                                     configured_s2;
+  logic                                     configured_s3;
+  logic                                     configured_s4;
   logic      [   ROW_W-1:0]                 row_s1;
   logic      [   ROW_W-1:0]                 row_s2;
   logic      [   ROW_W-1:0]                 row_s3;
@@ -174,6 +178,21 @@ module wv_tower_solver
     end
   end
 
+  // an unconfigured tick enters the hold as zero towers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      configured_s1 <= 1'b0;
+      configured_s2 <= 1'b0;
+      configured_s3 <= 1'b0;
+      configured_s4 <= 1'b0;
+    end else begin
+      configured_s1 <= configured_q;
+      configured_s2 <= configured_s1;
+      configured_s3 <= configured_s2;
+      configured_s4 <= configured_s3;
+    end
+  end
+
   // complete tick record
   always_comb begin
     solver_hold_rec            = rx_solver_rec;
@@ -184,15 +203,16 @@ module wv_tower_solver
   wv_verdict_hold #(
       .DEPTH(HOLD_DEPTH)
   ) u_verdict_hold (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .column_hold_valid_s4 (valid_s4),
-      .column_hold_row_s4   (row_s4),
-      .column_hold_towers_s4(column_hold_towers_s4),
-      .rx_hold_rec_valid    (rx_solver_rec_valid),
-      .solver_hold_rec      (solver_hold_rec),
-      .hold_engine_row      (hold_engine_row),
-      .hold_engine_rec      (hold_engine_rec)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .column_hold_valid_s4     (valid_s4),
+      .column_hold_configured_s4(configured_s4),
+      .column_hold_row_s4       (row_s4),
+      .column_hold_towers_s4    (column_hold_towers_s4),
+      .rx_hold_rec_valid        (rx_solver_rec_valid),
+      .solver_hold_rec          (solver_hold_rec),
+      .hold_engine_row          (hold_engine_row),
+      .hold_engine_rec          (hold_engine_rec)
   );
 
 endmodule

@@ -6,6 +6,7 @@ module wv_verdict_hold
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      column_hold_valid_s4,
+    input  logic                      column_hold_configured_s4,
     input  logic       [   ROW_W-1:0] column_hold_row_s4,
     input  tower_t     [NUM_COLS-1:0] column_hold_towers_s4,
     input  logic                      rx_hold_rec_valid,
@@ -40,7 +41,7 @@ module wv_verdict_hold
   // shift data, not reset
   always_ff @(posedge clk) begin
     if (column_hold_valid_s4) begin
-      towers_q[0] <= column_hold_towers_s4;
+      towers_q[0] <= column_hold_configured_s4 ? column_hold_towers_s4 : '0;
     end
     for (int stage = 1; stage < DEPTH; stage++) begin
       if (valid_q[stage-1]) begin
@@ -58,13 +59,15 @@ module wv_verdict_hold
     end
   end
 
-  // the verdict arrives with row 0 at the exit, so row 0 takes it straight from the receiver
+  // the verdict arrives with row 0 at the exit, so row 0 takes the record straight from the receiver
   assign rec_now = rx_hold_rec_valid ? solver_hold_rec : rec_q;
 
+  // The receiver holds its verdict register from row 0 to row 15 of a tick, so the mask reads it
+  // directly. Neither the record select nor the row valid gates the towers, which keeps both off
+  // the path into the window sums. Towers of an idle cycle carry no meaning.
   always_comb begin
     for (int col = 0; col < NUM_COLS; col++) begin
-      column_keep[col] = valid_q[DEPTH-1] && rec_now.configured
-          && !rec_now.lane_fail[col/COLS_PER_LANE];
+      column_keep[col] = !solver_hold_rec.lane_fail[col/COLS_PER_LANE];
     end
   end
 

@@ -150,10 +150,6 @@ module wv_tower_solver_checker
   ));
 
   // masking at the exit
-  a_idle_row_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !hold_engine_row.valid |-> hold_engine_row.towers == '0);
-
   a_unconfigured_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_engine_row.valid && !hold_engine_rec.configured |-> hold_engine_row.towers == '0);

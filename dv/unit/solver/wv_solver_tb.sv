@@ -342,8 +342,8 @@ module tb;
       rx_solver_row.valid = 1'b0;
       rx_solver_row.row   = ROW_W'($urandom);
       for (int col = 0; col < NUM_COLS; col++) rx_solver_row.towers[col] = RAW_TOWER_W'($urandom);
+      // the receiver holds its record until the next one
       rx_solver_rec_valid = 1'b0;
-      rx_solver_rec = REC_W'({$urandom, $urandom});
       drive_seq = -1;
       if (gap_left > 0) begin
         gap_left--;

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# usage: scripts/mutants_draw.sh [--seed N] [--per-class N]
-# appends drawn rows to the mutant table, never changes a row that is there
+# usage: scripts/mutants_draw.sh [--seed N] [--per-class N] [--follow]
+# appends drawn rows to the mutant table; --follow first moves each row whose text has moved
+# to its new line and drops each row whose text is gone
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -9,6 +10,7 @@ work=${MUTANT_DIR:-build/mutants}/draw
 verilator=${VERILATOR:-verilator}
 per_class=15
 seed=
+follow=0
 
 while (($# > 0)); do
   case $1 in
@@ -19,6 +21,10 @@ while (($# > 0)); do
   --per-class)
     per_class=$2
     shift 2
+    ;;
+  --follow)
+    follow=1
+    shift
     ;;
   *)
     echo "mutants_draw.sh: unknown argument $1" >&2
@@ -307,9 +313,42 @@ columns='# id	unit	class	file	line	old	new	bench	test	build	simulator	seed'
 if [[ ! -f $table ]]; then
   printf '%s\n%s\n' "$header" "$columns" >"$table"
 fi
+# a moved line is followed when its text is on exactly one line of its file, and a row
+# whose text is on none or on several leaves the table
+if ((follow)); then
+  awk -F '\t' -v OFS='\t' '
+    function load(file,    line, count) {
+      if (file in loaded) return
+      loaded[file] = 1
+      count = 0
+      while ((getline line < file) > 0) text[file, ++count] = line
+      close(file)
+      lines[file] = count
+    }
+    /^#/ || NF == 0 { print; next }
+    {
+      load($4)
+      if (index(text[$4, $5], $6)) { print; next }
+      found = 0
+      for (k = 1; k <= lines[$4]; k++) if (index(text[$4, k], $6)) { found++; at = k }
+      if (found == 1) {
+        print "row " $1 ": " $4 ":" $5 " moved to line " at > "/dev/stderr"
+        $5 = at
+        print
+      } else {
+        print "row " $1 ": " $4 ":" $5 " is gone, the row leaves" > "/dev/stderr"
+        print "# row " $1 " left: its line is gone (" $4 ":" $5 ")"
+      }
+    }' "$table" >"$work/followed.tsv"
+  cp "$work/followed.tsv" "$table"
+fi
+
 draws=$(grep -c '^# draw ' "$table" || true)
 seed=${seed:-$((draws + 1))}
-last_id=$(awk -F '\t' '!/^#/ && NF { if ($1 + 0 > last) last = $1 + 0 } END { print last + 0 }' "$table")
+last_id=$(awk -F '\t' '
+  /^# row [0-9]+ left/ { split($0, words, " "); if (words[3] + 0 > last) last = words[3] + 0 }
+  !/^#/ && NF { if ($1 + 0 > last) last = $1 + 0 }
+  END { print last + 0 }' "$table")
 
 # the same key and counter for every run, so one seed gives one stream
 seeded_stream() {

@@ -174,12 +174,21 @@ for id in "${ids[@]}"; do
 done | sort -u | xargs -P "$jobs" -I {} "$0" --baseline {}
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I {} "$0" --row {}
 
-# survivors listed with a reason: id, then the reason
+# survivors listed with a reason: id, equivalent or waived, then the reason
 declare -A reasons=()
+waived=0
 if [[ -f $listed ]]; then
-  while read -r id reason; do
+  while read -r id kind reason; do
     [[ -z $id || $id == \#* ]] && continue
-    reasons[$id]=$reason
+    case $kind in
+    equivalent) ;;
+    waived) waived=$((waived + 1)) ;;
+    *)
+      echo "FAIL mutants: $listed lists row $id as '$kind', not equivalent or waived"
+      exit 1
+      ;;
+    esac
+    reasons[$id]="$kind, $reason"
   done <"$listed"
 fi
 
@@ -216,8 +225,8 @@ for id in "${ids[@]}"; do
     "$bench $test $build $simulator $seed" "$verdict" "$seconds" "$detail"
 done
 
-if ((${#reasons[@]} > 2)); then
-  echo "$listed lists ${#reasons[@]} survivors, at most 2 may be listed"
+if ((waived > 2)); then
+  echo "$listed waives $waived survivors, at most 2 may be waived"
   failed=$((failed + 1))
 fi
 summary="$killed of ${#ids[@]} killed in $((SECONDS - start)) s"

@@ -18,7 +18,7 @@ bench_params_default :=
 bench_params_stripped := -GEG_EN=0 -GSPY_EN=0
 
 # simulation models of library macros, read only where the macros are mapped
-MACRO_MODELS := rtl/wv_fakeram7_128x64.sv
+MACRO_MODELS := dv/models/wv_fakeram7_128x64.sv
 MACRO_CELLS := fakeram7_128x64
 MACRO_DEFINE := WV_SYNTH_MACROS
 

@@ -52,8 +52,8 @@ Units
      - ``wv_spy``
      - capture of up to eight frames
    * - wrappers
-     - ``wv_ram_sp``, ``wv_fakeram7_128x64``, ``wv_reset_sync``
-     - one-port RAM, simulation model of the RAM macro, reset synchronizer
+     - ``wv_ram_sp``, ``wv_reset_sync``
+     - one-port RAM, reset synchronizer
    * - register header
      - ``sw/wv_regs.h``
      - register addresses, fields and reset values for software
@@ -487,9 +487,12 @@ Sorters
 ~~~~~~~
 
 A sorter merges up to ``NUM_INPUTS`` new slots into a list of ``LIST_LENGTH``
-entries in one cycle. It is parameterized in list length, inputs per cycle
-and key width, and both instances use a list of 8 and 5 inputs, with a key of
-21 bits for jets and 20 bits for e/γ clusters. The merge is a closed loop,
+entries in one cycle. It is parameterized in slot type, list length, inputs
+per cycle and key width, and both instances use a list of 8 and 5 inputs, with
+a key of 21 bits for jets and 20 bits for e/γ clusters. A jet slot
+(``jet_cand_t``) holds the value, row, column and saturation flag. An e/γ slot
+(``cand_t``) adds the isolation flag and F3, which only the e/γ words of the
+frame carry. The merge is a closed loop,
 because the list after row r is the old list of row r + 1 in the next cycle.
 
 Each old entry is compared with each new slot (40 compares) and the new slots
@@ -842,10 +845,11 @@ are kept in a register array. A depth other than 128 with more than 4,096 bits
 stops elaboration. The spy array maps to one macro for the data bits (67:4)
 and a 128 × 4 register array for the sideband.
 
-``rtl/wv_fakeram7_128x64.sv`` is a simulation model of the macro with its own
-module and pin names (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``,
-``rd_out``). It is used only to simulate the macro path and is never passed to
-synthesis, where the macro comes from its Liberty file.
+The simulation model of the macro, ``dv/models/wv_fakeram7_128x64.sv``, has the
+macro's own module and pin names (``clk``, ``ce_in``, ``we_in``, ``addr_in``,
+``wd_in``, ``rd_out``). It belongs to the testbench, not to the RTL lists. The
+elaboration check reads it as a black box, and synthesis never reads it,
+because the macro comes from its Liberty file.
 
 Reset synchronizer
 ~~~~~~~~~~~~~~~~~~

@@ -13,7 +13,7 @@ module wv_cand_builder
     output logic                        cand_sorter_valid,
     output logic                        cand_sorter_first,
     output logic                        cand_sorter_last,
-    output cand_t       [NUM_PAIRS-1:0] cand_jet_slots,
+    output jet_cand_t   [NUM_PAIRS-1:0] cand_jet_slots,
     output cand_t       [NUM_PAIRS-1:0] cand_eg_slots,
     output logic        [     HT_W-1:0] cand_framer_ht
 );
@@ -42,9 +42,9 @@ module wv_cand_builder
   logic        [   NUM_CORE-1:0]          ht_found_s2;
   logic                                   core_row_s2;
 
-  cand_t       [  NUM_PAIRS-1:0]          jet_slots_s2;
+  jet_cand_t   [  NUM_PAIRS-1:0]          jet_slots_s2;
   logic        [  NUM_PAIRS-1:0]          ht_slots_s2;
-  cand_t       [  NUM_PAIRS-1:0]          jet_slots_s3;
+  jet_cand_t   [  NUM_PAIRS-1:0]          jet_slots_s3;
   logic        [  NUM_PAIRS-1:0]          ht_slots_s3;
   logic                                   slots_valid_s3;
   logic                                   slots_first_s3;
@@ -125,9 +125,7 @@ module wv_cand_builder
           value: jet_values_s2[2*p+1+int'(right)],
           row: row_s2,
           col: COL_W'(unsigned'(int'(CORE_FIRST) + 2 * p + int'(right))),
-          sat: jet_sat_s2[2*p+int'(right)],
-          iso: 1'b0,
-          f3: '0
+          sat: jet_sat_s2[2*p+int'(right)]
       };
       ht_slots_s2[p] = ht_found_s2[2*p] | ht_found_s2[2*p+1];
     end

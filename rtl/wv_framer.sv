@@ -11,7 +11,7 @@ module wv_framer
     input  logic      [      ET_W-1:0] engine_framer_f_sum,
     input  tick_rec_t                  hold_engine_rec,
     input  logic      [      HT_W-1:0] cand_framer_ht,
-    input  cand_t     [  LIST_LEN-1:0] jet_framer_list,
+    input  jet_cand_t [  LIST_LEN-1:0] jet_framer_list,
     input  logic                       jet_framer_done,
     // the e/gamma list is left unused when EG_EN is 0
     /* verilator lint_off UNUSEDSIGNAL */

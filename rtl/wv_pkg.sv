@@ -169,7 +169,16 @@ package wv_pkg;
     window_t [NUM_CENTRES-1:0] windows;
   } window_row_t;
 
-  // candidate slot
+  // jet candidate slot
+  typedef struct packed {
+    logic valid;
+    logic [J_W-1:0] value;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+    logic sat;
+  } jet_cand_t;
+
+  // e/gamma candidate slot
   typedef struct packed {
     logic valid;
     logic [J_W-1:0] value;

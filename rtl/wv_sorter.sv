@@ -1,6 +1,7 @@
 module wv_sorter
   import wv_pkg::*;
 #(
+    parameter type         slot_t      = cand_t,
     parameter int unsigned LIST_LENGTH = LIST_LEN,
     parameter int unsigned NUM_INPUTS  = NUM_PAIRS,
     parameter int unsigned KEY_W       = J_W
@@ -10,8 +11,8 @@ module wv_sorter
     input  logic                    cand_sorter_valid,
     input  logic                    cand_sorter_first,
     input  logic                    cand_sorter_last,
-    input  cand_t [ NUM_INPUTS-1:0] cand_sorter_slots,
-    output cand_t [LIST_LENGTH-1:0] sorter_framer_list,
+    input  slot_t [ NUM_INPUTS-1:0] cand_sorter_slots,
+    output slot_t [LIST_LENGTH-1:0] sorter_framer_list,
     output logic                    sorter_framer_done
 );
 
@@ -25,10 +26,10 @@ module wv_sorter
   logic  [ NUM_INPUTS-1:0][ LIST_LENGTH:0] ahead_old_s1;
   logic  [ NUM_INPUTS-1:0][NUM_INPUTS-1:0] ahead_new_s1;
   logic  [LIST_LENGTH-1:0][NUM_INPUTS-1:0] new_place_s1;
-  cand_t [LIST_LENGTH-1:0]                 merged_s1;
+  slot_t [LIST_LENGTH-1:0]                 merged_s1;
 
   logic  [LIST_LENGTH-1:0]                 list_valid_s2;
-  cand_t [LIST_LENGTH-1:0]                 list_s2;
+  slot_t [LIST_LENGTH-1:0]                 list_s2;
   logic                                    done_s2;
 
   // key compare as a prefix tree, because a ripple compare is too slow for the loop

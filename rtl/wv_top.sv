@@ -73,10 +73,10 @@ module wv_top
   logic                             cand_sorter_valid;
   logic                             cand_sorter_first;
   logic                             cand_sorter_last;
-  cand_t        [    NUM_PAIRS-1:0] cand_jet_slots;
+  jet_cand_t    [    NUM_PAIRS-1:0] cand_jet_slots;
   cand_t        [    NUM_PAIRS-1:0] cand_eg_slots;
   logic         [         HT_W-1:0] cand_framer_ht;
-  cand_t        [     LIST_LEN-1:0] jet_framer_list;
+  jet_cand_t    [     LIST_LEN-1:0] jet_framer_list;
   logic                             jet_framer_done;
   cand_t        [     LIST_LEN-1:0] eg_framer_list;
   logic                             framer_ctrl_frame_sent;
@@ -163,6 +163,7 @@ module wv_top
   );
 
   wv_sorter #(
+      .slot_t     (jet_cand_t),
       .LIST_LENGTH(LIST_LEN),
       .NUM_INPUTS (NUM_PAIRS),
       .KEY_W      (J_W)
@@ -179,6 +180,7 @@ module wv_top
 
   if (EG_EN) begin : g_eg_sorter
     wv_sorter #(
+        .slot_t     (cand_t),
         .LIST_LENGTH(LIST_LEN),
         .NUM_INPUTS (NUM_PAIRS),
         .KEY_W      (G_W)

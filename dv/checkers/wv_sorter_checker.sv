@@ -1,6 +1,7 @@
 module wv_sorter_checker
   import wv_pkg::*;
 #(
+    parameter type         slot_t      = cand_t,
     parameter int unsigned LIST_LENGTH = LIST_LEN,
     parameter int unsigned NUM_INPUTS  = NUM_PAIRS,
     parameter int unsigned KEY_W       = J_W
@@ -10,15 +11,15 @@ module wv_sorter_checker
     input logic                    cand_sorter_valid,
     input logic                    cand_sorter_first,
     input logic                    cand_sorter_last,
-    input cand_t [ NUM_INPUTS-1:0] cand_sorter_slots,
-    input cand_t [LIST_LENGTH-1:0] sorter_framer_list,
+    input slot_t [ NUM_INPUTS-1:0] cand_sorter_slots,
+    input slot_t [LIST_LENGTH-1:0] sorter_framer_list,
     input logic                    sorter_framer_done
 );
 
   localparam int unsigned COUNT_W = $clog2(LIST_LENGTH + NUM_INPUTS + 1);
 
-  cand_t [LIST_LENGTH-1:0] old_q;
-  cand_t [ NUM_INPUTS-1:0] new_q;
+  slot_t [LIST_LENGTH-1:0] old_q;
+  slot_t [ NUM_INPUTS-1:0] new_q;
   logic                    merged_q;
 
   logic                    sorted;
@@ -32,7 +33,7 @@ module wv_sorter_checker
   logic                    slots_after_list;
 
   // spec order: value descending, then lower row, then lower column
-  function automatic logic ahead(input cand_t a, input cand_t b);
+  function automatic logic ahead(input slot_t a, input slot_t b);
     if (a.value[KEY_W-1:0] != b.value[KEY_W-1:0]) begin
       return a.value[KEY_W-1:0] > b.value[KEY_W-1:0];
     end
@@ -42,7 +43,7 @@ module wv_sorter_checker
     return a.col < b.col;
   endfunction
 
-  function automatic logic listed(input cand_t x, input cand_t [LIST_LENGTH-1:0] list);
+  function automatic logic listed(input slot_t x, input slot_t [LIST_LENGTH-1:0] list);
     for (int k = 0; k < LIST_LENGTH; k++) begin
       if (list[k].valid && (list[k] == x)) begin
         return 1'b1;

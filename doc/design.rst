@@ -65,9 +65,9 @@ Pipeline
 --------
 
 Cycle numbers are relative to t, the cycle in which the read-point lane
-presents word 15 of the tick on its pins. A stretch of the read point inserts
-idle cycles between row 15 of one tick and row 0 of the next, and every later
-stage sees the same gap. The rows of one tick are always consecutive.
+presents word 15 of the tick on its pins. A stretch or a skip of the read point
+inserts idle cycles between row 15 of one tick and row 0 of the next, and every
+later stage sees the same gap. The rows of one tick are always consecutive.
 
 .. list-table::
    :header-rows: 1
@@ -108,13 +108,14 @@ per cycle, with a tick record at the end of every tick. It holds one lane unit
 per lane and one aligner.
 
 Each lane unit (``wv_lane_rx``) contains the input register, the CRC engine,
-the write-side frame checker, a tracker of the newest word 0, the deskew FIFO
-(``wv_deskew_fifo``) and the read-side checks. The aligner (``wv_aligner``) owns
-the read point. It runs the row counter, decides joins and stretches, and forms
-the verdicts, events and tick record. The start-up selection
-(``wv_align_startup``) and the tick-number vote (``wv_tick_vote``) are modules
-of their own inside it. The rows and the spy words leave through one output
-register in ``wv_link_rx``.
+the write-side frame checker, a tracker of the newest word 0, the run-length
+counter, the deskew FIFO (``wv_deskew_fifo``) and the read-side checks. The
+aligner (``wv_aligner``) owns the read point. It runs the row counter, judges
+the searching lanes, decides joins, stretches and skips, and forms the
+verdicts, events and tick record. The start-up selection (``wv_align_startup``)
+and the tick-number vote (``wv_tick_vote``) are modules of their own inside it.
+The rows and the spy words leave through one output register in
+``wv_link_rx``.
 
 Write side
 ~~~~~~~~~~
@@ -126,16 +127,24 @@ tree. The tap table is in ``wv_crc_pkg``, which the framer also uses. A word
 with index 0 starts from the initial value. The last seven sideband nibbles are
 kept in a shift register, so the check of word 15 compares the folded value
 with those nibbles and the nibble of word 15 in the same cycle. The result is
-written into the FIFO beside word 15.
+written into the FIFO beside the word.
 
 The frame checker follows the word indices. A frame is complete when words 0
 to 15 have arrived in order, and good when its CRC and lane ID also match. The
 good-frame event and the tick number from words 0 to 3 go to the start-up
-selection. The tick number is also held from word 3 until word 3 of the next
-frame, for the late-by-8 test of a rejoining lane.
+selection and the aligner. A word out of order, or a complete frame that is not
+good, raises a break event.
 
-The word-0 tracker keeps the FIFO position of the newest word 0 and its age,
-the number of cycles since it could first be read, saturating at 15.
+One cycle after a good-frame event the lane unit holds the tick number of that
+frame and restarts the age of the newest good frame, which counts up to 63. The
+run length (0 to 16) counts on when the new frame ends exactly 16 cycles after
+the previous good one (age 15 at the event) and its tick number is one higher.
+That tick compare is registered one cycle ahead, from the tick number held
+since word 3. A break clears the run length.
+
+The word-0 tracker keeps the FIFO position and the age of the newest word 0
+that arrived in order. A word 0 that arrives inside a frame is a break and is
+not taken, so a word index corrupted to 0 never becomes a read position.
 
 Deskew FIFO
 ~~~~~~~~~~~
@@ -157,17 +166,26 @@ fails the lane for the tick. The lap tags are reset to the lap before the first
 one, so an entry never written fails its read.
 
 The FIFO also keeps its fill, the words written and not yet read, in a register
-for the stretch decision.
+for the stretch and skip bounds.
 
 Read side
 ~~~~~~~~~
 
 In every row cycle each lane reads the entry at its read pointer. At row 0 a
-joining lane reads the entry of its newest word 0 instead, and the pointer
-follows from there. The read is bad when the lap tag or the word index does not
-match. The lane unit accumulates bad reads over the tick, shifts in the tick
-number from rows 0 to 3 and checks the lane ID at row 4. The CRC result and the
-bad read of row 15 go straight to the verdict.
+joining lane, and every lane that stays in sync at a skip, reads the entry of
+its newest word 0 instead, and the pointer follows from there. Both need that
+word 0 to have arrived in r − 10 to r − 2 for a row 0 in cycle r, because one
+lap bit cannot tell an entry two laps old from a current one. A lane at a skip
+without such a word 0 leaves sync at that row 0. The lane unit accumulates two
+flags over rows 0 to 14: a failed lap tag, and a read that is not good (lap tag
+or word index). It shifts in the tick number from rows 0 to 3 and checks the
+lane ID at row 4. The read of row 15 and its CRC result go straight to the
+verdict.
+
+At row 15 the frame read is in place when no lap tag failed and the read of
+row 15 is good. A lane slips when its frame read is not in place, or when its
+CRC matches and a read of rows 0 to 14 was not good or the vote marked its tick
+number wrong. A CRC failure of a frame read in place masks every other check.
 
 Aligner
 ~~~~~~~
@@ -183,20 +201,39 @@ Aligner
      - records the first good frame of each lane for 16 cycles, selects the
        set and the read-point lane, and counts down to row 0 of the first tick
    * - run
-     - reads one row per cycle, or waits out a stretch between two ticks
+     - reads one row per cycle, or waits out a stretch or skip between two
+       ticks
 
-In run the aligner holds a row counter, a stretch counter, the in-sync and
-enable masks of the tick, the tick number, and per lane a late record with its
-lateness. A word 0 that becomes readable while rows 1 to 7 are read marks a
-searching lane late. At row 8 the lane waits for word 3 of that frame, and it is
-late by 8 only when the frame carries the tick being read.
+In run the aligner holds a row counter, a gap counter, the in-sync and enable
+masks of the tick, the tick number, a count of decisions in a row with a
+surplus, and per lane a fresh flag and a class record.
 
-The stretch decision is made while row 15 is read. Every bound it needs is
-prepared from registers: the fill of each lane that stays in sync and the
-word-0 age of each lane that would join at the next row 0. The read of row 15
-and the lane enables enter only the last gates, because they settle last. The
-joins of the next row 0 are prepared one cycle ahead in a register, so the FIFO
-read address never depends on the stretch logic.
+The fresh flag of a lane is set by its good-frame event and cleared by a break
+and by the read of row 14. Outside run it is cleared in every cycle except the
+one before the first row 0, so the first window starts 17 cycles before t.
+
+While row 14 is read, the aligner classifies every lane from registers. The age
+of the newest good frame gives the cycles from its word 15 to the decision (age
++ 2), and three 16-bit compares of its tick number with the aligner's number,
+less 0, 1 and 2, give the tick difference. The class record holds early, late
+or out of range, the distance (the lateness, or −o for an early lane) and the
+run-length flag. A lane is ready when it searches, its fresh flag is set and
+the tick did not adopt a number.
+
+The decision is made while row 15 is read. The bounds of a stretch by each
+lateness 1 to 8 and of a skip by each surplus 1 to 8 are compares of the fill
+registers and the early distances against constants. They use the held lanes
+(in sync, enabled, no lap failure in rows 0 to 14), which come from registers
+and the lane enables, so the read of row 15 and its CRC bit reach only the
+verdicts, the events and the in-sync mask, not the decision. The largest
+accepted lateness and the largest allowed surplus are priority picks over
+eight bits. A skip also needs the surplus count at 2 from the two decisions
+before. The gap counter is loaded with the stretch, or with 16 − s for a skip,
+and the next tick number is picked from the count plus 1 or plus 2, both
+registered at row 13. When no lane is held and some lane is ready, the aligner
+goes to idle as after a realign. The joins of the next row 0 are prepared one
+cycle ahead in a register, so the FIFO read address never depends on the
+decision logic.
 
 Start-up selection
 ~~~~~~~~~~~~~~~~~~
@@ -217,7 +254,8 @@ The vote runs while rows 4 to 6 are read. Row 4 compares the 28 pairs of lane
 tick numbers and the number of each lane with the count. Row 5 counts the
 agreeing lanes that show a number and marks a strict majority of the lanes in
 sync. Row 6 selects the adopted number and the tick-number failure of each
-lane. All results are registered long before row 15.
+lane. All results are registered long before row 15. The vote does not wait
+for the CRC of row 15, so a frame whose CRC fails still votes.
 
 Receiver cycles
 ~~~~~~~~~~~~~~~
@@ -237,8 +275,10 @@ Receiver cycles
      - pairwise tick-number compares (row 4)
    * - t − 7
      - adopted number and tick-number failures registered (row 6)
+   * - t + 1
+     - row 14 read, searching lanes classified, fresh flags cleared
    * - t + 2
-     - row 15 read, verdicts, events and stretch decided, joins of the next
+     - row 15 read, verdicts, events and the decision, joins of the next
        row 0 prepared
    * - t − 12 + k
      - ``rx_solver_row`` and the spy words hold row k
@@ -252,10 +292,14 @@ A bound checker gives every written word a sequence number and follows the
 read position of each lane. It asserts that a read that passes the read-side
 checks is the next word the lane wrote, that a lane in sync never has more than
 nine words outstanding, and that a lane passes a tick only when its 16 words
-were written one after another. It also asserts one record per tick with row
-15, consecutive rows within a tick, a next tick within a stretch, a read point
-that moves only later and by an announced stretch, and a tick number that
-counts on unless adopted.
+were written one after another. The row-0 read of a lane in sync that does not
+join is judged a cycle later, when the in-sync mask shows whether the lane left
+sync at a skip. The checker also asserts one record per tick with row 15,
+consecutive rows within a tick, a next tick within 15 cycles, a row 0 spacing
+other than 16 only after an announced stretch or skip, a skip spacing of 24
+cycles or more, a tick number that counts on by one (two after a skip) unless
+adopted, a slip for every lap error of a lane in sync, no slip or framing event
+with a CRC event, and a refused lane out of sync.
 
 Tower solver
 ------------
@@ -894,13 +938,18 @@ one RAM macro. Data storage is not reset, and the reset column names what is.
      - 552
      - valid bit only
    * - link receiver
-     - CRC state and nibble history, 8 × 60
-     - 480
+     - CRC state, nibble history and word place, 8 × 64
+     - 512
+     - place only
+   * - link receiver
+     - tick numbers of the write and read sides and of the newest good frame,
+       8 × 48
+     - 384
      - no
    * - link receiver
-     - tick numbers of the write and read sides, 8 × 32
-     - 256
-     - no
+     - newest good frame age, run length, break and tick-compare flags, 8 × 13
+     - 104
+     - all but the compare flag
    * - link receiver
      - output register, 8 × 68 with row and valid
      - about 550
@@ -910,9 +959,9 @@ one RAM macro. Data storage is not reset, and the reset column names what is.
      - about 390
      - lock bits only
    * - link receiver
-     - pointers, ages, aligner and vote state
-     - about 500
-     - yes
+     - pointers, ages, aligner, lane classes and vote state
+     - about 580
+     - control state
    * - tower solver
      - staging copy, 256 × 68
      - 17,408

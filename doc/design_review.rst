@@ -4,9 +4,7 @@ Design review findings
 The architecture was reviewed before design by engineers who had no part in
 it and who worked concrete cases through it. Each finding below was fixed in
 the plan or is stated as a limit, and each has the tests that cover it. Test
-names are those of ``dv/tests.list``, given as bench and test. The formal
-proofs named in two rows are not yet written and are listed in the README's
-known issues.
+names are those of ``dv/tests.list``, given as bench and test.
 
 .. list-table::
    :header-rows: 1
@@ -56,8 +54,8 @@ known issues.
        point set by a lane that dies stays there.
      - serious
      - A late lane within the 8-cycle spread stretches one tick and moves the
-       read point later. The read point never moves earlier except at a
-       realign, and latency is counted from the lane that sets it.
+       read point later. The plan kept the read point from moving earlier,
+       which DR-15 replaced.
      - top ``align_late_rejoin``, ``align_beyond_window``, ``skew``,
        rx ``late_rejoin``, ``beyond_window``, ``read_point_dies``,
        ``static_skew``, ``skew_sweep``
@@ -125,3 +123,109 @@ known issues.
      - None is possible. A rectangular plateau yields exactly one maximum,
        its top-left window, and other shapes follow the rule.
      - top ``plateau`` (rectangular and irregular plateaus)
+
+
+Receiver recovery rules
+-----------------------
+
+A second reading of the plan found three cases in the receiver's slip and
+rejoin rules. The revised alignment rules that answer them (specification,
+Alignment) were then reviewed before their RTL by a reviewer who had no part in
+them and got only the requirements and the receiver sections of the
+specification. Both sets of findings are below. Two were not taken, for the
+reasons given, and stand in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-15
+     - Every lane goes out of sync while the cadence runs on and comes back
+       with new phases. A FIFO absorbs a lane that returns early, so the read
+       point never moves earlier, frames stay late by up to 8 cycles for good,
+       and a later lane with legal skew can need more delay than the FIFO
+       holds.
+     - serious
+     - The read point moves earlier by skipping one tick when every held lane
+       has surplus delay at three decisions in a row. When no lane is held and
+       a lane is ready, start-up runs again on the largest agreeing set.
+     - top ``recovery``, ``review_resync``, ``rx_stress``, rx
+       ``restart_all``, ``read_point_dies``, ``lone_rejoin``
+   * - DR-16
+     - Two bit errors in the word indices of one frame make a false word 0.
+       The write side relocks on it and the aligner stretches every lane by 8
+       cycles for good. A true word 0 from a lane 8 cycles early is
+       ambiguous between early and late.
+     - serious
+     - A searching lane is judged only on a whole good frame, and its tick
+       number and arrival give its offset from the read point. Joins and
+       skips take only a word 0 in order.
+     - top ``review_index``, ``rx_stress``, rx ``false_word0``
+   * - DR-17
+     - A bit error in a word index on a lane 8 cycles early is found after the
+       next frame has started, so the slip also zeroes that good frame, and
+       the outcome depends on skew.
+     - serious
+     - A frame read in place whose CRC fails fails its tick only, whatever
+       its word indices and tick number carry.
+     - top ``review_flip``, ``rx_stress``, rx ``index_flip_early``,
+       ``index_good_crc``
+   * - RV-1
+     - A skip decided at the first surplus drops a frame when the read-point
+       lane fails one tick, and then keeps that lane out for 17 ticks.
+     - serious
+     - The skip needs surplus at three decisions in a row. A lane that fails
+       one tick is ready again at its old phase and blocks the skip.
+     - rx ``read_point_dies``, ``slip_boundary``, ``flicker``, top
+       ``recovery``
+   * - RV-2
+     - Re-anchoring on the latest phase alone lets one outlying lane capture
+       the read point and shut out seven agreeing lanes.
+     - serious
+     - No re-anchor. When no lane is held and a lane is ready, start-up takes
+       the largest agreeing set, tick numbers included.
+     - rx ``restart_all``, ``lone_rejoin``, top ``recovery``
+   * - RV-3
+     - Lanes that return together with tick numbers one apart find no
+       majority after a re-anchor and slip every other tick.
+     - serious
+     - The fix of RV-2. Only the largest agreeing set joins, and the other
+       lanes are out of range.
+     - rx ``restart_all``, ``align_ahead``
+   * - RV-4
+     - A frame whose CRC fails still votes on the tick number, so with one
+       lane in sync a corrupted number is adopted for one frame.
+     - serious
+     - None. The vote runs on rows 4 to 6, long before the CRC is known, and
+       waiting for it would put the vote into the decision cycle at 425 MHz.
+       The effect is one flagged frame, and the specification states it.
+     - ``rx_stress`` (the model follows the stated rule)
+   * - RV-5
+     - In a tick that adopts a new tick number, searching lanes are judged on
+       frames with the old numbering and refused with a skew error.
+     - minor
+     - No lane is judged at the decision of a tick that adopts.
+     - rx ``jump_all``
+   * - RV-6
+     - A join or skip can take a word whose index was corrupted to 0.
+     - minor
+     - The newest word 0 is the newest word 0 in order.
+     - rx ``false_word0``, top ``review_index``
+   * - RV-7
+     - A frame made late by a gap costs the lane the next tick too, although
+       the transmitter made up the gap.
+     - minor
+     - None. The receiver cannot tell a gap that is made up from a change of
+       phase. The specification states the cost.
+     - rx ``gap``, ``late_gap``, top ``late_gap``
+   * - RV-8
+     - A realign during a stretch or skip leaves the frame of the last tick
+       read undefined.
+     - minor
+     - Every tick whose 16 rows were read is sent in t_T + 22.
+     - rx ``realign``, top ``realign``, ``realign_restart``

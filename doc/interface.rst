@@ -169,20 +169,23 @@ Alignment.
 Tick timing and latency
 -----------------------
 
-The cycle t_T of tick T is the cycle in which the read-point lane presents
-word 15 of tick T on its pins. With static skew the read-point lane is the
-enabled lane that is latest at alignment. The read point is described under
-Alignment.
+The aligner reads row 0 of tick T from the deskew FIFOs in cycle r_T and row k
+in cycle r_T + k, as described under Alignment. The cycle t_T of tick T is
+r_T + 13. A lane whose word 15 of tick T is read with read delay 1 presents
+that word on its pins in cycle t_T. The rules under Moves of the read point
+keep the latest lane in sync at read delay 1, so t_T is the cycle in which that
+lane presents word 15 of tick T. The exceptions are the ticks from a failure
+of the read-point lane up to the skip that follows it, ticks without a lane in
+sync, and lanes with gaps.
 
 Word 0 of the output frame of tick T is on ``tx_data`` in cycle t_T + 22.
 The latency is 22 cycles for every input, skew and seed. The 16 words of a frame
 leave in 16 consecutive cycles with ``tx_valid`` high. Frames of consecutive
-ticks follow each other with no gap, except after a read-point stretch, which
-leaves a gap of as many cycles as the stretch.
+ticks follow each other with no gap, except after a move of the read point. A
+stretch of d cycles leaves a gap of d cycles, and a skip leaves out the frame of
+the skipped tick and a further gap of 16 − s cycles.
 
-The rows of tick T are read from the deskew FIFOs in cycles t_T − 13 to
-t_T + 2, row k in cycle t_T − 13 + k. Cycle numbers elsewhere in this document
-refer to t_T.
+Cycle numbers elsewhere in this document refer to t_T.
 
 Alignment
 ---------
@@ -196,14 +199,15 @@ of cycles from its arrival on the pins to its read, less one. The smallest read
 delay is 1. A lane without gaps can be read with a read delay of up to 9, which
 covers a skew of 8 cycles between lanes.
 
-A lane in sync has a read position in its FIFO. When the lane joins, the read
-position is its newest word 0, and it moves on by one word in every cycle in
-which a row is read. The read of a row is good when the FIFO still holds the
-word at the read position, that is when the word has arrived and has not been
-overwritten, and its word index equals the row. Every entry carries a lap tag
-for this check, so a missing, repeated or stale word is never read as good. A
-gap on a lane delays its later words, and the lane stays in sync as long as each
-of them arrives in time to be read.
+A lane in sync has a read position in its FIFO. When the lane joins at a row 0
+read in cycle r, the read position is its newest word 0 that arrived by cycle
+r − 2, and it moves on by one word in every cycle in which a row is read. A read
+is in place when the FIFO still holds the word at the read position, that is
+when the word has arrived and has not been overwritten. Every entry carries a
+lap tag for this check, so a missing, repeated or stale word is never in place.
+A read is good when it is in place and its word index equals the row. A gap on a
+lane delays its later words, and the lane stays in sync as long as each of them
+arrives in time to be read.
 
 The aligner has three states, shown in ``STATUS``.
 
@@ -221,28 +225,30 @@ The aligner has three states, shown in ``STATUS``.
      - taking the lanes that start, until the first row is read
    * - run
      - 2
-     - reading one row per cycle, a frame every tick
+     - reading one row per cycle, a frame every tick read
 
-In idle and collect no rows are read and no frames are sent.
+In idle and collect no rows are read. The frame of every tick whose 16 rows
+were read is sent in t_T + 22, even when the aligner is idle by then, and no
+frame is sent for a tick that was not read.
 
 Start-up
 ~~~~~~~~
 
 A frame is good as defined under Lane framing. Let f be the cycle in which word
 15 arrives of the first good frame on a lane that is enabled two cycles later,
-counting only frames whose
-word 15 arrives in cycle i − 2 or later when the aligner became idle in cycle i.
-The aligner enters collect in cycle f + 3. Every lane that has a good frame whose
-word 15 arrives in one of the cycles f to f + 15, and that is enabled two cycles
-after that word 15, takes part with that frame.
+counting only frames whose word 15 arrives in cycle i − 2 or later when the
+aligner became idle in cycle i. The aligner enters collect in cycle f + 3. Every
+lane that has a good frame whose word 15 arrives in one of the cycles f to
+f + 15, and that is enabled two cycles after that word 15, takes part with that
+frame.
 
 Lanes i and j that take part, with frames of tick numbers N_i and N_j whose word
 15 arrived in cycles e_i and e_j, agree when (e_i − e_j) − 16·(N_i − N_j) lies
 between −8 and 8, with N_i − N_j taken modulo 2^16 in the range −2^15 to
-2^15 − 1. The aligner
-takes the largest set of lanes that agree pairwise. Between two sets of equal
-size it takes the one that holds the lowest-numbered lane in which they differ.
-The read-point lane L is the member of the set with the largest e − 16·N.
+2^15 − 1. The aligner takes the largest set of lanes that agree pairwise.
+Between two sets of equal size it takes the one that holds the lowest-numbered
+lane in which they differ. The read-point lane L is the member of the set with
+the largest e − 16·N.
 
 The first tick read is tick N_L + 1 + m, for the smallest m ≥ 0 with
 e_L + 1 + 16·m ≥ f + 24. Its word 0 is due on the read-point lane in cycle
@@ -257,83 +263,181 @@ delay 1.
 Running
 ~~~~~~~
 
-Row 0 of tick T is read in cycle r_T = t_T − 13 and row k in cycle r_T + k. In
-run the aligner starts a tick every 16 cycles, whatever the lanes do, except
-after a stretch. Its tick number increases by one per tick, modulo 2^16, except
-where a tick number is adopted.
+In run the aligner reads the 16 rows of a tick in 16 consecutive cycles. Row 0
+of the next tick read follows row 15 directly, unless the read point moves.
+The aligner's tick number increases by one per tick, modulo 2^16, except where
+a tick number is adopted and after a skip.
 
-Each tick every lane that is in sync at the start of the tick is checked:
+The frame read for a lane is in place when all 16 reads of the lane are in
+place and the read of row 15 is good. Its CRC is the check made on the write
+side for the word read for row 15, over the words from the newest word with
+index 0 before it. Each word enters the block rule of Lane framing by its place
+after that word 0, not by its word index. When the read of row 0 is the only
+read with word index 0, this is the CRC of the 16 words read. Otherwise the
+check covers fewer words and fails, except by a chance of one in 2^32.
 
-* every one of its 16 reads is good,
-* the lane ID in the word read for row 4 equals the lane number,
-* the tick number in the words read for rows 0 to 3 equals the aligner's tick
-  number for the tick, after any adoption,
-* when all 16 reads are good, the CRC of the 16 words read matches.
+Each tick every lane that is in sync at the start of the tick is checked, with
+the following outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame read
+     - lane
+     - counted
+   * - not in place
+     - fails, slips
+     - ``FRAMING_ERR``, ``SLIP``
+   * - in place, CRC fails
+     - fails
+     - ``CRC_ERR``
+   * - in place, CRC matches, a read of rows 0 to 14 not good
+     - fails, slips
+     - ``FRAMING_ERR``, ``SLIP``
+   * - in place, CRC matches, wrong tick number
+     - fails, slips
+     - ``SLIP``
+   * - in place, CRC matches, wrong lane ID
+     - fails
+     - ``FRAMING_ERR``
+   * - in place, CRC matches, none of the above
+     - passes
+     -
+
+The tick number of a frame read is wrong when the sideband of the words read for
+rows 0 to 3 differs from the aligner's tick number for the tick, after any
+adoption. The lane ID is wrong when the sideband of the word read for row 4
+differs from the lane number. Several rows can apply to one frame read, and each
+counter counts at most one event per lane and tick.
+
+A frame read in place whose CRC fails only fails the tick, whatever its word
+indices, tick number and lane ID carry, so a bit error in a frame that arrives in
+time costs that tick alone. A bit error in the word index of word 15 is the
+exception. The read of row 15 is then not good, the frame read is not in place,
+and the lane slips.
 
 A lane shows tick number M when its reads of rows 0 to 3 are good and carry M.
-When more than half of the lanes in sync at the start of the tick show the same
-M, and M differs from the aligner's count, the aligner adopts M for this tick.
-Lanes that show no tick number still count among the lanes in sync. The frame
-carries the adopted flag, and the count continues from M + 1. Only the lanes
-that disagree with the adopted number fail the tick-number check.
+The vote is taken before the CRC of the frame is known, so a frame whose CRC
+later fails still takes part with the number it carries. When more than half of
+the lanes in sync at the start of the tick show the same M, and M differs from
+the aligner's count, the aligner adopts M for this tick. Lanes that show no
+tick number still count among the lanes in sync. The frame carries the adopted
+flag, and the count continues from M + 1. Only the lanes that disagree with the
+adopted number have a wrong tick number.
 
-A read that is not good, or a failed tick-number check, is a slip. The lane is
-out of sync from the end of the tick and for the whole of the next tick at
-least. A CRC failure or a lane-ID mismatch fails the tick but does not put the
-lane out of sync. The in-sync mask in ``STATUS`` drops a lane that slips or is
-disabled from cycle t_T + 3, and shows a lane that joins from the cycle after
-its row 0 is read.
+A lane that slips is out of sync from the end of the tick and for the whole of
+the next tick at least. The in-sync mask in ``STATUS`` drops a lane that slips
+or is disabled from cycle t_T + 3. It shows a lane that joins, and drops a lane
+that leaves sync at a skip, from the cycle after that row 0 is read.
 
-Rejoin and stretch
-~~~~~~~~~~~~~~~~~~
+Searching lanes
+~~~~~~~~~~~~~~~
 
 A lane searches during tick T when it is enabled in T and was not in sync at the
-start of T. Only its newest word 0 counts. For a word 0 that arrives on the pins
-in cycle p, let x = p + 2 be the first cycle in which it can be read.
+start of T. It joins only on the evidence of good frames on its pins, judged on
+the write side.
 
-A lane that searched during T and is enabled in T + 1 joins at the start of
-T + 1, whose row 0 is read in cycle r', when its newest word 0 has
-r' − 8 ≤ x ≤ r'. Its read delay is then r' − x + 1. Here r' is r_T + 16, or
-later after a stretch, and a lane that was late in T joins only when its
-lateness was accepted.
+The words of a lane are in order when every word with index 1 to 15 follows the
+word with the index one lower, and every word 0 follows a word 15, a break or
+reset. Any other word is a break. A word 15 that completes a frame in order is
+also a break when the frame is not good, that is when its CRC or its lane ID is
+wrong. A word 0 that is a break starts a new frame.
 
-A searching lane is late in T by d when its newest word 0 has x = r_T + d, with
-d from 1 to 7. With x = r_T + 8 the lane is late by 8 only when words 0 to 3 of
-that frame arrive in order by cycle r_T + 12 and carry the aligner's tick number
-of T. Otherwise that word 0 joins T + 1 with read delay 9 by the rule above.
+The run length of a lane counts its good frames in a row. A good frame whose
+word 15 arrives exactly 16 cycles after word 15 of the lane's previous good
+frame, and whose tick number is one higher modulo 2^16, adds one, up to 16. Any
+other good frame sets the run length to 1, and a break sets it to 0.
 
-In the cycle in which row 15 of T is read, the aligner decides the stretch,
-taking as each lane's newest word 0 the newest that arrived by cycle r_T + 14. Let
-n be the number of words of a lane in its FIFO that were written before that
-cycle and not read before it, the word of row 15 included. For a lane without
-gaps n equals its read delay. A lateness d is allowed when
+The decision of tick T is made in cycle t_T + 2, in which row 15 of T is read.
+Let t' be t of the previous tick read, or t_T − 16 for the first tick after
+start-up. At the decision of T a searching lane is ready when its newest good
+frame has its word 15 in one of the cycles t' − 1 to t_T − 2, and no break has
+arrived on the lane after that word 15 up to cycle t_T − 2. The offset of a
+ready lane is
 
-* every lane that stays in sync, that is in sync at the start of T, without a
-  slip in T and enabled in T + 1, has n + d ≤ 9, and
-* every lane that would join at r_T + 16 by the rule above would still have a
-  read delay of at most 9 when joining d cycles later.
+   o = (e − 16·N) − (t_T − 16·T),
 
-Each late lane that is enabled in T + 1 is accepted when its lateness is allowed
-and refused otherwise. A refused lane stays out of sync, ``SKEW_ERR`` of the lane
-counts one, and the lane is tried again with its next word 0. The stretch d is
-the largest accepted lateness. Row 0 of T + 1 is then read in cycle
-r_T + 16 + d instead of r_T + 16, every later row moves with it, and t_{T+1} is
-t_T + 16 + d. The frame of T + 1 carries the stretched flag, and ``STRETCHES``
-counts one. The accepted lanes join at that row 0 with their read position on
-the word that follows the 16 words of the late frame, so a lane that is late by
-d and sends without gaps joins with read delay 1 and becomes the read-point
-lane. When a realign ends the
-run with tick T, no lane is refused and no stretch is made.
+where e is the cycle in which word 15 of that frame arrived, N is its tick
+number, T is the aligner's tick number of tick T after any adoption, and N − T
+is taken modulo 2^16 in the range −2^15 to 2^15 − 1. A ready lane is early when
+o lies between −8 and 0, late when o lies between 1 and 8, and out of range
+otherwise. A lane whose tick numbers do not follow the aligner's is therefore
+out of range.
 
-A lane that joins is checked like any other lane in that tick. When no lane is
-in sync, the cadence goes on, every lane fails and all towers are zero. The
-lanes that join then set the tick number by the majority rule above, so a single
-lane that joins alone sets it, and the frame is flagged adopted unless the
-number equals the count.
+Moves of the read point
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The read point never moves earlier except at a realign, because that would cut
-a tick short. If the read-point lane dies, t_T stays the cycle in which it would
-have presented word 15.
+At the decision of tick T a lane is held when it is in sync at the start of T,
+is enabled in T + 1 and its reads of rows 0 to 14 were in place, whether or not
+it slips at row 15. A lane stays in sync when it is held and does not slip in
+T. The held lanes bound the decision, so that the read of row 15 does not enter
+it. Only ready lanes enabled in T + 1 are judged, and none at the decision of a
+tick with an adopted tick number, because their frames may carry the numbering
+from before the adoption. The fill n of a held lane is the number of its words
+that were written to the FIFO before cycle t_T + 2 and not read before it, the
+word of row 15 included. For a lane without gaps n equals its read delay.
+
+When at least one lane is held, the decision is made as follows.
+
+1. The lateness o of a late lane is allowed when every held lane has n + o ≤ 9
+   and every early lane has o − o_e ≤ 8, where o_e is the offset of the early
+   lane.
+2. Every out-of-range lane, and every late lane whose lateness is not allowed,
+   is refused. ``SKEW_ERR`` of the lane counts one, and the lane stays out of
+   sync.
+3. A late lane whose lateness is allowed is accepted when its run length is 16.
+   Otherwise it stays out of sync and is judged again at the next decision,
+   without a count.
+4. When a late lane is accepted, the read point is stretched by the largest
+   accepted lateness d. Row 0 of T + 1 is read in cycle r_T + 16 + d instead
+   of r_T + 16, and t_{T+1} is t_T + 16 + d. The accepted lanes and the early
+   lanes join at that row 0. The frame of T + 1 carries the stretched flag.
+5. When no late lane is accepted, the surplus s is the smallest of n − 1 over
+   the held lanes and of −o_e over the early lanes. The aligner counts the
+   decisions in a row at which s is 1 or more. A decision with a stretch, with
+   s equal to 0 or less, or with no lane held sets the count to 0, and so do a
+   skip and the start of run. When the count reaches 3 at the
+   decision of T, the aligner skips tick T + 1 and the count returns to 0. No
+   rows of T + 1 are read, and no frame is sent for it. Row 0 of T + 2 is read
+   in cycle r_T + 32 − s, and t_{T+2} is t_T + 32 − s, where s is the surplus
+   at the decision of T. The aligner's tick number for T + 2 is that of T
+   plus 2. At that row 0 every lane that stays in sync moves its read
+   position to its newest word 0, as defined below, when that word arrived in
+   one of the cycles r_T + 22 − s to r_T + 30 − s. A lane that stays in sync
+   without such a word leaves sync at that row 0 without a count, and fails
+   T + 2 as a lane out of sync. The early lanes join at that row 0. The frame
+   of T + 2 carries the moved flag.
+6. Otherwise the early lanes join at row 0 of T + 1, read in cycle r_T + 16.
+
+When no lane is held and some lane is ready, the aligner returns to idle from
+cycle t_T + 3, as after a realign during T, and start-up takes the largest
+agreeing set again. When no lane is held and no lane is ready, the read point
+stays, every lane fails and all towers are zero.
+
+The newest word 0 of a lane at a row 0 read in cycle r is the newest word 0 in
+order (one that follows a word 15, a break or reset) that arrived by cycle
+r − 2, so a word whose index was corrupted to 0 is never taken. A lane that is
+to join at that row 0 joins when its newest word 0 arrived in one of the cycles
+r − 10 to r − 2, with the read delay that word has. Otherwise it stays out of
+sync and searches on. A lane that joins is checked like any other lane in that
+tick. ``STRETCHES`` counts every stretch and every skip. When a realign ends
+the run with tick T, no decision is made for T.
+
+A lane that is late by d and sends without gaps joins with read delay 1 and
+becomes the read-point lane. An early lane joins with read delay 1 − o, plus
+the stretch or less the surplus of that decision. When the read-point lane is
+lost for good in tick T before its word of row 14 while every other lane in
+sync has a read delay of 2 or more, the decision of T + 2 skips tick T + 3 and
+the read point moves back onto the latest lane in sync. The frames of T, T + 1
+and T + 2 are then late against the lanes that delivered them, by the surplus.
+When only its word 15 of T was missing, the lane is still held at the decision
+of T and the skip comes one decision later. A read-point lane that fails in
+tick T alone and returns at its old phase is ready with o equal to 0 at the
+decision of T + 2, which blocks the skip, so it costs no frame. Because a late
+lane needs a run length of 16, a lane that fails and returns every few ticks
+moves the read point later at most once per 17 ticks. The run length counts
+frames while a lane is disabled, so a lane that is enabled again is judged on
+the frames it sent meanwhile.
 
 Realign and lane enables
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -341,9 +445,9 @@ Realign and lane enables
 Writing 1 to ``CTRL.REALIGN`` returns the aligner to idle. Let w be the access
 cycle of the write. When a row of tick T is read in cycle w, tick T completes
 with its frame and the aligner is idle from cycle t_T + 3. Otherwise, during a
-stretch, in idle or in collect, it is idle from cycle w + 1. Every lane is then
-out of sync, the in-sync mask is zero from that cycle, and start-up begins
-again.
+stretch or a skip, in idle or in collect, it is idle from cycle w + 1. Every
+lane is then out of sync, the in-sync mask is zero from that cycle, and
+start-up begins again.
 
 ``LANE_EN`` reaches the aligner one cycle after the access cycle of its write.
 In run the aligner samples it in the cycle in which row 15 of tick T is read,
@@ -356,15 +460,15 @@ above.
 Lane verdicts
 -------------
 
-For every tick the block forms one verdict bit per lane, set when the lane
+For every tick read the block forms one verdict bit per lane, set when the lane
 fails the tick. A lane fails when it is disabled, out of sync at the start of
-the tick, or fails any check listed under Running. A lane that joins at the
-start of a tick is in sync at its start. The towers of a failing lane (columns
-2k and 2k + 1) are zero for the whole tick: E, F and the saturation flag. The
-frame is never dropped. The verdicts appear in the status summary of the frame
-as the lane-fail mask, and the lanes not in sync at the start of the tick,
-disabled lanes included, as the out-of-sync mask. The lane counters under
-Counters count at most one event of each kind per lane and tick.
+the tick, or fails under Running. A lane that joins at the start of a tick is in
+sync at its start. The towers of a failing lane (columns 2k and 2k + 1) are zero
+for the whole tick: E, F and the saturation flag. The frame is never dropped.
+The verdicts appear in the status summary of the frame as the lane-fail mask,
+and the lanes not in sync at the start of the tick, disabled lanes included, as
+the out-of-sync mask. The lane counters under Counters count at most one event
+of each kind per lane and tick.
 
 Tower solver
 ------------
@@ -585,6 +689,9 @@ Summary fields:
    * - 3
      - 26
      - read point stretched before this tick
+   * - 3
+     - 27
+     - read point moved earlier before this tick, the tick before skipped
    * - 4 to 7
      - all
      - zero
@@ -636,7 +743,9 @@ applies from the frame of tick T, and a later write from tick T + 1.
      - read point stretched before this tick
    * - 3
      - unconfigured, no commit since reset
-   * - 11:4
+   * - 4
+     - read point moved earlier before this tick, the tick before skipped
+   * - 11:5
      - zero
 
 Registers
@@ -724,7 +833,7 @@ transfer that spans reset.
      - ``STRETCHES``
      - RO
      - 0
-     - bits 15:0, read-point stretches
+     - bits 15:0, moves of the read point
    * - 0x0050
      - ``SPY_CTRL``
      - RW
@@ -797,8 +906,8 @@ Counters
 
 All counters saturate at their largest value. The events of tick T are
 counted at the end of cycle t_T + 3: its lane events, its adoption, and a
-stretch made before tick T + 1. ``FRAMES_SENT`` counts at the end of the cycle
-in which word 0 of a frame is on ``tx_data``.
+stretch or skip made at its decision. ``FRAMES_SENT`` counts at the end of the
+cycle in which word 0 of a frame is on ``tx_data``.
 
 Writing 1 to ``CTRL.COUNT_CLEAR`` clears every counter at the end of the access
 cycle. An event counted at the end of that same cycle is counted after the
@@ -810,22 +919,22 @@ clear, so the counter reads 1.
    * - counter
      - counts one for
    * - ``CRC_ERR[k]``
-     - each tick at whose start lane k is in sync, in which all 16 reads of the
-       lane are good and its CRC fails
+     - each tick in which lane k is checked, its frame read is in place and
+       its CRC fails
    * - ``FRAMING_ERR[k]``
-     - each tick at whose start lane k is in sync, in which a read of the lane
-       is not good or its lane ID does not match
+     - each tick in which lane k is checked and its frame read is not in
+       place, or is in place with a matching CRC and has a read of rows 0 to
+       14 that is not good or a wrong lane ID
    * - ``SLIP[k]``
-     - each tick at whose start lane k is in sync, in which a read of the lane
-       is not good or its tick-number check fails
+     - each tick in which lane k is checked and slips
    * - ``SKEW_ERR[k]``
-     - each tick at whose end a late lane k is refused
+     - each decision at which lane k is refused
    * - ``FRAMES_SENT``
      - each output frame
    * - ``ADOPTIONS``
      - each tick with an adopted tick number
    * - ``STRETCHES``
-     - each stretch of the read point
+     - each stretch and each skip of the read point
 
 Spy buffer
 ----------
@@ -937,6 +1046,6 @@ Each outcome is given with its timing in the section named.
    * - realign and a tick in progress
      - the tick completes with its frame, then the aligner returns to idle
      - Realign and lane enables
-   * - realign during a stretch, in idle or in collect
+   * - realign during a stretch or a skip, in idle or in collect
      - idle from the next cycle
      - Realign and lane enables

@@ -81,7 +81,7 @@ module wv_framer
 
   always_comb begin
     status_s2 = '{
-        reserved: 1'b0,
+        moved: record_s2.moved,
         stretched: record_s2.stretched,
         adopted: record_s2.adopted,
         configured: record_s2.configured,
@@ -100,6 +100,7 @@ module wv_framer
     flags_s2[FLAG_ADOPTED] = record_s2.adopted;
     flags_s2[FLAG_STRETCHED] = record_s2.stretched;
     flags_s2[FLAG_UNCONFIGURED] = !record_s2.configured;
+    flags_s2[FLAG_MOVED] = record_s2.moved;
 
     for (int k = 0; k < LIST_LEN; k++) begin
       jet_words_s2[k] = '{

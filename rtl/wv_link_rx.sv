@@ -26,15 +26,20 @@ module wv_link_rx
   localparam int unsigned DEPTH = 9;
   localparam int unsigned PTR_W = $clog2(DEPTH) + 1;
   localparam int unsigned AGE_W = 4;
+  localparam int unsigned END_W = 6;
 
   logic       [NUM_LANES-1:0]             lane_align_frame_good_s2;
-  logic       [NUM_LANES-1:0]             lane_align_head_s2;
+  logic       [NUM_LANES-1:0]             lane_align_break_s2;
   logic       [NUM_LANES-1:0][TICK_W-1:0] lane_align_head_tick_s2;
+  logic       [NUM_LANES-1:0][TICK_W-1:0] lane_align_end_tick_s2;
+  logic       [NUM_LANES-1:0][ END_W-1:0] lane_align_end_age_s2;
+  logic       [NUM_LANES-1:0]             lane_align_run_full_s2;
   logic       [NUM_LANES-1:0]             lane_align_zero_s1;
   logic       [NUM_LANES-1:0][ AGE_W-1:0] lane_align_zero_age_s2;
   logic       [NUM_LANES-1:0][ PTR_W-1:0] lane_align_fill_s2;
   logic       [NUM_LANES-1:0]             lane_align_word_bad_s2;
   logic       [NUM_LANES-1:0]             lane_align_word_fail_s2;
+  logic       [NUM_LANES-1:0]             lane_align_lap_fail_s2;
   logic       [NUM_LANES-1:0][TICK_W-1:0] lane_align_tick_s2;
   logic       [NUM_LANES-1:0]             lane_align_id_bad_s2;
   logic       [NUM_LANES-1:0]             lane_align_crc_bad_s2;
@@ -60,7 +65,8 @@ module wv_link_rx
     wv_lane_rx #(
         .LANE (SIDEBAND_W'(lane)),
         .DEPTH(DEPTH),
-        .AGE_W(AGE_W)
+        .AGE_W(AGE_W),
+        .END_W(END_W)
     ) u_lane_rx (
         .clk                     (clk),
         .rst_n                   (rst_n),
@@ -68,8 +74,11 @@ module wv_link_rx
         .rx_data                 (rx_data[lane]),
         .rx_sideband             (rx_sideband[lane]),
         .lane_align_frame_good_s2(lane_align_frame_good_s2[lane]),
-        .lane_align_head_s2      (lane_align_head_s2[lane]),
+        .lane_align_break_s2     (lane_align_break_s2[lane]),
         .lane_align_head_tick_s2 (lane_align_head_tick_s2[lane]),
+        .lane_align_end_tick_s2  (lane_align_end_tick_s2[lane]),
+        .lane_align_end_age_s2   (lane_align_end_age_s2[lane]),
+        .lane_align_run_full_s2  (lane_align_run_full_s2[lane]),
         .lane_align_zero_s1      (lane_align_zero_s1[lane]),
         .lane_align_zero_age_s2  (lane_align_zero_age_s2[lane]),
         .align_lane_read_s2      (align_lane_read_s2),
@@ -78,6 +87,7 @@ module wv_link_rx
         .lane_out_word_s2        (lane_out_word_s2[lane]),
         .lane_align_word_bad_s2  (lane_align_word_bad_s2[lane]),
         .lane_align_word_fail_s2 (lane_align_word_fail_s2[lane]),
+        .lane_align_lap_fail_s2  (lane_align_lap_fail_s2[lane]),
         .lane_align_tick_s2      (lane_align_tick_s2[lane]),
         .lane_align_id_bad_s2    (lane_align_id_bad_s2[lane]),
         .lane_align_crc_bad_s2   (lane_align_crc_bad_s2[lane]),
@@ -91,20 +101,25 @@ module wv_link_rx
   // aligner
   wv_aligner #(
       .DEPTH(DEPTH),
-      .AGE_W(AGE_W)
+      .AGE_W(AGE_W),
+      .END_W(END_W)
   ) u_aligner (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .ctrl_rx_lane_en         (ctrl_rx_lane_en),
       .ctrl_rx_realign         (ctrl_rx_realign),
       .lane_align_frame_good_s2(lane_align_frame_good_s2),
-      .lane_align_head_s2      (lane_align_head_s2),
+      .lane_align_break_s2     (lane_align_break_s2),
       .lane_align_head_tick_s2 (lane_align_head_tick_s2),
+      .lane_align_end_tick_s2  (lane_align_end_tick_s2),
+      .lane_align_end_age_s2   (lane_align_end_age_s2),
+      .lane_align_run_full_s2  (lane_align_run_full_s2),
       .lane_align_zero_s1      (lane_align_zero_s1),
       .lane_align_zero_age_s2  (lane_align_zero_age_s2),
       .lane_align_fill_s2      (lane_align_fill_s2),
       .lane_align_word_bad_s2  (lane_align_word_bad_s2),
       .lane_align_word_fail_s2 (lane_align_word_fail_s2),
+      .lane_align_lap_fail_s2  (lane_align_lap_fail_s2),
       .lane_align_tick_s2      (lane_align_tick_s2),
       .lane_align_id_bad_s2    (lane_align_id_bad_s2),
       .lane_align_crc_bad_s2   (lane_align_crc_bad_s2),

@@ -196,6 +196,7 @@ package wv_pkg;
     logic [NUM_LANES-1:0] out_of_sync;
     logic adopted;
     logic stretched;
+    logic moved;
     logic [EPOCH_W-1:0] epoch;
     logic configured;
   } tick_rec_t;
@@ -249,7 +250,7 @@ package wv_pkg;
 
   // status summary carried in jet word 3
   typedef struct packed {
-    logic reserved;
+    logic moved;
     logic stretched;
     logic adopted;
     logic configured;
@@ -263,5 +264,6 @@ package wv_pkg;
   localparam int unsigned FLAG_ADOPTED = 1;
   localparam int unsigned FLAG_STRETCHED = 2;
   localparam int unsigned FLAG_UNCONFIGURED = 3;
+  localparam int unsigned FLAG_MOVED = 4;
 
 endpackage

@@ -19,6 +19,7 @@ module wv_link_rx_checker
     input logic         [    ROW_W-1:0]            align_lane_row_s2,
     input logic         [NUM_LANES-1:0]            align_lane_join_s2,
     input logic         [NUM_LANES-1:0]            lane_align_word_bad_s2,
+    input logic         [NUM_LANES-1:0]            lane_align_lap_fail_s2,
     input logic         [NUM_LANES-1:0]            lane_align_zero_s1,
     input logic         [NUM_LANES-1:0]            lane_fifo_push_s1,
     input logic         [NUM_LANES-1:0][PTR_W-1:0] lane_fifo_waddr_s1,
@@ -28,7 +29,8 @@ module wv_link_rx_checker
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned GAP_W = 6;
   localparam int unsigned TICK_CYCLES = NUM_ROWS;
-  localparam int unsigned MAX_STRETCH = DEPTH - 1;
+  localparam int unsigned MAX_GAP = NUM_ROWS - 1;
+  localparam int unsigned MIN_SKIP_SPACING = 2 * NUM_ROWS - (DEPTH - 1);
   localparam logic [ROW_W-1:0] LAST_ROW = '1;
 
   // every written word gets a sequence number, kept beside the fifo entry it went to
@@ -42,6 +44,12 @@ module wv_link_rx_checker
   int outstanding[NUM_LANES];
   logic [NUM_LANES-1:0] chain_ok;
   logic [NUM_LANES-1:0] tick_ok;
+  logic [NUM_LANES-1:0] stays_read;
+  logic [NUM_LANES-1:0] row0_read;
+  logic [NUM_LANES-1:0] row0_pass;
+  logic [NUM_LANES-1:0] row0_follows;
+  logic [NUM_LANES-1:0] row0_chain;
+  int row0_outstanding[NUM_LANES];
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     assign read_stamp[lane] = stamp[lane][lane_fifo_raddr_s2[lane][ADDR_W-1:0]];
@@ -80,18 +88,46 @@ module wv_link_rx_checker
       end
     end
 
+    // A lane in sync that does not join at row 0 may leave sync there at a skip, which the
+    // in-sync mask shows a cycle later, so its row 0 read is judged in the next cycle.
+    assign stays_read[lane] = align_lane_join_s2[lane] ||
+        (rx_ctrl_in_sync[lane] && (align_lane_row_s2 != '0));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row0_read[lane] <= 1'b0;
+      end else begin
+        row0_read[lane] <= align_lane_read_s2 && (align_lane_row_s2 == '0) &&
+            !align_lane_join_s2[lane] && rx_ctrl_in_sync[lane];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      row0_pass[lane] <= !lane_align_word_bad_s2[lane];
+      row0_follows[lane] <= follows[lane];
+      row0_chain[lane] <= chain_ok[lane];
+      row0_outstanding[lane] <= outstanding[lane];
+    end
+
     // a word that passes the read-side checks is the next word the lane wrote
     a_no_stale_read_passes :
     assert property (@(posedge clk) disable iff (!rst_n)
-        align_lane_read_s2 && (align_lane_join_s2[lane] || rx_ctrl_in_sync[lane]) &&
-        !lane_align_word_bad_s2[lane] |-> follows[lane]);
+        align_lane_read_s2 && stays_read[lane] && !lane_align_word_bad_s2[lane] |-> follows[lane]);
+
+    a_no_stale_read_passes_row0 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row0_read[lane] && rx_ctrl_in_sync[lane] && row0_pass[lane] |-> row0_follows[lane]);
 
     // a lane in sync never has more words outstanding than the fifo holds
     a_fifo_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        align_lane_read_s2 &&
-        (align_lane_join_s2[lane] || (rx_ctrl_in_sync[lane] && chain_ok[lane]))
+        align_lane_read_s2 && stays_read[lane] && (align_lane_join_s2[lane] || chain_ok[lane])
         |-> outstanding[lane] <= int'(DEPTH));
+
+    a_fifo_no_overflow_row0 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row0_read[lane] && rx_ctrl_in_sync[lane] && row0_chain[lane]
+        |-> row0_outstanding[lane] <= int'(DEPTH));
 
     // a lane passes a tick only when its 16 words were written one after another
     a_passing_lane_read_in_order :
@@ -108,6 +144,23 @@ module wv_link_rx_checker
     a_slip_leaves_sync :
     assert property (@(posedge clk) disable iff (!rst_n)
         rx_solver_rec_valid && rx_ctrl_lane_events[lane].slip |-> !rx_ctrl_in_sync[lane]);
+
+    // a crc failure of a frame read in place never slips, and a refused lane is out of sync
+    a_crc_failure_keeps_sync :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_ctrl_lane_events[lane].crc |-> !rx_ctrl_lane_events[lane].slip &&
+        !rx_ctrl_lane_events[lane].framing);
+
+    a_refused_out_of_sync :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_ctrl_lane_events[lane].skew |-> !rx_ctrl_in_sync[lane] &&
+        rx_solver_rec.out_of_sync[lane]);
+
+    // a lap error in any read of a lane in sync is a slip
+    a_lap_error_slips :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        align_lane_read_s2 && (align_lane_row_s2 == LAST_ROW) && rx_ctrl_in_sync[lane] &&
+        lane_align_lap_fail_s2[lane] |=> rx_ctrl_lane_events[lane].slip);
   end
 
   // one verdict per tick, with row 15
@@ -138,7 +191,7 @@ module wv_link_rx_checker
   a_tick_follows_tick :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_solver_row.valid && (rx_solver_row.row == LAST_ROW) && (rx_ctrl_state == ALIGN_RUN) |->
-      ##[1:MAX_STRETCH+1] (rx_solver_row.valid || (rx_ctrl_state != ALIGN_RUN)));
+      ##[1:MAX_GAP+1] (rx_solver_row.valid || (rx_ctrl_state != ALIGN_RUN)));
 
   a_joins_at_row_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,7 +204,7 @@ module wv_link_rx_checker
       align_lane_read_s2 && ((align_lane_row_s2 == '0) || (align_lane_row_s2 == LAST_ROW))
   ) || (rx_ctrl_state != ALIGN_RUN));
 
-  // the read point moves only later, by the announced stretch
+  // the read point moves only by an announced stretch or skip
   logic [GAP_W-1:0] since_row0;
   logic             row0_seen;
   logic             stretch_seen;
@@ -178,12 +231,28 @@ module wv_link_rx_checker
     end
   end
 
-  a_read_point_never_earlier :
+  a_read_point_moves_announced :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_solver_row.valid && (rx_solver_row.row == '0) && row0_seen && (rx_ctrl_state == ALIGN_RUN)
       |-> (since_row0 >= GAP_W'(TICK_CYCLES)) &&
-      (since_row0 <= GAP_W'(TICK_CYCLES + MAX_STRETCH)) &&
+      (since_row0 <= GAP_W'(TICK_CYCLES + MAX_GAP)) &&
       ((since_row0 != GAP_W'(TICK_CYCLES)) == stretch_seen));
+
+  // a skip moves the read point earlier by 1 to 8 cycles and leaves out one tick
+  logic [GAP_W-1:0] last_spacing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_spacing <= '0;
+    end else if (rx_solver_row.valid && (rx_solver_row.row == '0)) begin
+      last_spacing <= row0_seen ? since_row0 : '0;
+    end
+  end
+
+  a_skip_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_solver_rec_valid && rx_solver_rec.moved |->
+      (last_spacing >= GAP_W'(MIN_SKIP_SPACING)) && !rx_solver_rec.stretched);
 
   // the tick number counts on unless adopted
   logic [TICK_W-1:0] last_tick;
@@ -204,7 +273,7 @@ module wv_link_rx_checker
   a_tick_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_solver_rec_valid && last_tick_valid && !rx_solver_rec.adopted |->
-      rx_solver_rec.tick == last_tick + 1'b1);
+      rx_solver_rec.tick == last_tick + (rx_solver_rec.moved ? 2'd2 : 2'd1));
 
 endmodule
 

@@ -1,7 +1,7 @@
 module wv_link_rx_port_checker
   import wv_pkg::*;
 #(
-    parameter int unsigned MAX_TICK_CYCLES = WORDS_PER_FRAME + 8
+    parameter int unsigned MAX_TICK_CYCLES = 2 * WORDS_PER_FRAME - 1
 ) (
     input logic                         clk,
     input logic                         rst_n,

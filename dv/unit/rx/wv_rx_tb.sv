@@ -90,12 +90,13 @@ module tb;
 
   function automatic string rec_text(tick_rec_t rec);
     return $sformatf(
-        "tick %0d fail %b oos %b adopted %b stretched %b epoch %0d configured %b",
+        "tick %0d fail %b oos %b adopted %b stretched %b moved %b epoch %0d configured %b",
         rec.tick,
         rec.lane_fail,
         rec.out_of_sync,
         rec.adopted,
         rec.stretched,
+        rec.moved,
         rec.epoch,
         rec.configured
     );
@@ -335,7 +336,8 @@ module tb;
     $display("model: %0d ticks, %0d slips, %0d CRC, %0d framing, %0d adoptions, %0d stretches",
              model.n_ticks, model.n_slip, model.n_crc, model.n_framing, model.n_adopt,
              model.n_stretch);
-    $display("model: %0d skew errors, %0d rejoins", model.n_skew, model.n_rejoin);
+    $display("model: %0d skew errors, %0d rejoins, %0d skips, %0d restarts", model.n_skew,
+             model.n_rejoin, model.n_move, model.n_restart);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

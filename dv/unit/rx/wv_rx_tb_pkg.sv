@@ -5,6 +5,10 @@ package wv_rx_tb_pkg;
   localparam int MAX_READ_DELAY = 9;
   localparam int KEEP_ARRIVALS = 160;
   localparam longint FRAME_CYCLES = 16;
+  localparam int RUN_FULL = 16;
+  localparam int MAX_LATE = 8;
+  localparam int KEEP_LANE_EVENTS = 8;
+  localparam int SKIP_AFTER = 3;
 
   // start-up: the first word 0 read is due at f + 24 or later; the model picks the set once
   // every frame ending by f + 15 has had its enable sampled
@@ -29,7 +33,17 @@ package wv_rx_tb_pkg;
   typedef struct {
     longint     cycle;
     lane_word_t word;
+    bit         crc_ok;
+    bit         in_order;
   } arrival_t;
+
+  // write-side history of a lane: good frame ends and breaks
+  typedef struct {
+    longint            cycle;
+    bit                good;
+    logic [TICK_W-1:0] tick;
+    int                run;
+  } lane_event_t;
 
   typedef struct {
     longint            last_cycle;
@@ -52,17 +66,19 @@ package wv_rx_tb_pkg;
     return $sformatf("lane %0d %s", key / 4, names[key%4]);
   endfunction
 
+  function automatic logic [CRC_W-1:0] crc_block(logic [CRC_W-1:0] crc, logic [67:0] block);
+    for (int b = 67; b >= 0; b--) begin
+      logic feedback = crc[31] ^ block[b];
+      crc = {crc[30:0], 1'b0};
+      if (feedback) crc = crc ^ 32'h04C1_1DB7;
+    end
+    return crc;
+  endfunction
+
   function automatic logic [CRC_W-1:0] frame_crc(lane_word_t words[WORDS_PER_FRAME]);
     logic [CRC_W-1:0] crc = 32'hFFFF_FFFF;
-    for (int w = 0; w < WORDS_PER_FRAME; w++) begin
-      logic [67:0] block;
-      block = {words[w].data, w < SB_CRC_FIRST ? words[w].sideband : 4'h0};
-      for (int b = 67; b >= 0; b--) begin
-        logic feedback = crc[31] ^ block[b];
-        crc = {crc[30:0], 1'b0};
-        if (feedback) crc = crc ^ 32'h04C1_1DB7;
-      end
-    end
+    for (int w = 0; w < WORDS_PER_FRAME; w++)
+      crc = crc_block(crc, {words[w].data, w < SB_CRC_FIRST ? words[w].sideband : 4'h0});
     return crc;
   endfunction
 
@@ -92,6 +108,8 @@ package wv_rx_tb_pkg;
     int          gap_word;
     int          gap_length;
     int          drop_from;
+    logic [3:0]  index_xor[WORDS_PER_FRAME];
+    logic [3:0]  sideband_xor[WORDS_PER_FRAME];
   } frame_mods_t;
 
   function automatic frame_mods_t no_mods();
@@ -106,6 +124,10 @@ package wv_rx_tb_pkg;
     mods.gap_word = -1;
     mods.gap_length = 0;
     mods.drop_from = -1;
+    foreach (mods.index_xor[w]) begin
+      mods.index_xor[w] = '0;
+      mods.sideband_xor[w] = '0;
+    end
     return mods;
   endfunction
 
@@ -163,6 +185,11 @@ package wv_rx_tb_pkg;
         int bit_index = $urandom_range(59, 0);
         words[word].data[bit_index] = !words[word].data[bit_index];
       end
+      // bit errors after the crc, on the line
+      for (int w = 0; w < WORDS_PER_FRAME; w++) begin
+        words[w].data[63:60] ^= change.index_xor[w];
+        words[w].sideband ^= change.sideband_xor[w];
+      end
 
       for (int w = 0; w < WORDS_PER_FRAME; w++) begin
         pin_t pin;
@@ -204,6 +231,13 @@ package wv_rx_tb_pkg;
     lane_word_t parse_words[NUM_LANES][WORDS_PER_FRAME];
     frame_seen_t completed[NUM_LANES][$];
     frame_seen_t offered[NUM_LANES][$];
+    logic [CRC_W-1:0] crc_run[NUM_LANES];
+    int crc_position[NUM_LANES];
+    logic [27:0] sideband_history[NUM_LANES];
+    lane_event_t lane_history[NUM_LANES][$];
+    longint last_good_cycle[NUM_LANES];
+    logic [TICK_W-1:0] last_good_tick[NUM_LANES];
+    int run_length[NUM_LANES];
 
     // aligner
     align_state_e state;
@@ -224,6 +258,11 @@ package wv_rx_tb_pkg;
     bit adopted;
     bit stretched;
     bit stretched_next;
+    bit moved;
+    bit moved_next;
+    bit skip_next;
+    int skip_count;
+    longint t_previous;
     bit pending_realign;
     logic [NUM_LANES-1:0] member_mask;
     logic [NUM_LANES-1:0] lane_en_before;
@@ -235,10 +274,11 @@ package wv_rx_tb_pkg;
     bit in_sync[NUM_LANES];
     bit searching[NUM_LANES];
     bit slipped[NUM_LANES];
-    bit accepted[NUM_LANES];
-    longint accepted_seq[NUM_LANES];
-    bit join_blocked[NUM_LANES];
+    bit join_next[NUM_LANES];
+    bit reload_next[NUM_LANES];
     int late_by[NUM_LANES];
+    int offset[NUM_LANES];
+    bit ready[NUM_LANES];
     int delay[NUM_LANES];
     longint read_seq[NUM_LANES];
 
@@ -246,6 +286,8 @@ package wv_rx_tb_pkg;
     bit insync_start[NUM_LANES];
     bit read_ok[NUM_LANES][WORDS_PER_FRAME];
     bit read_present[NUM_LANES][WORDS_PER_FRAME];
+    bit read_crc_ok[NUM_LANES];
+    int run_length_seen[NUM_LANES];
     longint read_arrival[NUM_LANES][WORDS_PER_FRAME];
     lane_word_t read_word[NUM_LANES][WORDS_PER_FRAME];
 
@@ -264,6 +306,8 @@ package wv_rx_tb_pkg;
     int n_ticks;
     int n_adopt;
     int n_stretch;
+    int n_move;
+    int n_restart;
     int n_skew;
     int n_slip;
     int n_crc;
@@ -273,6 +317,7 @@ package wv_rx_tb_pkg;
     int n_starts;
     int rejoin_delays[$];
     int stretch_sizes[$];
+    int move_sizes[$];
     int late_sizes[$];
     bit trace;
 
@@ -295,6 +340,13 @@ package wv_rx_tb_pkg;
         parse_count[k] = 0;
         delay[k] = 0;
         en_eff[k] = 1'b0;
+        crc_run[k] = '0;
+        crc_position[k] = 15;
+        sideband_history[k] = '0;
+        lane_history[k].delete();
+        last_good_cycle[k] = -1000;
+        last_good_tick[k] = '0;
+        run_length[k] = 0;
       end
       lane_en_before = '0;
       events.delete();
@@ -308,6 +360,8 @@ package wv_rx_tb_pkg;
       n_ticks = 0;
       n_adopt = 0;
       n_stretch = 0;
+      n_move = 0;
+      n_restart = 0;
       n_skew = 0;
       n_slip = 0;
       n_crc = 0;
@@ -317,6 +371,7 @@ package wv_rx_tb_pkg;
       n_starts = 0;
       rejoin_delays.delete();
       stretch_sizes.delete();
+      move_sizes.delete();
       late_sizes.delete();
     endfunction
 
@@ -355,7 +410,8 @@ package wv_rx_tb_pkg;
       seq = -1;
       arrival = -1;
       for (int i = arrivals[lane].size() - 1; i >= 0; i--) begin
-        if (arrivals[lane][i].cycle <= c && arrivals[lane][i].word.data[63:60] == 4'd0) begin
+        if (arrivals[lane][i].cycle <= c && arrivals[lane][i].word.data[63:60] == 4'd0
+            && arrivals[lane][i].in_order) begin
           seq = base_seq[lane] + i;
           arrival = arrivals[lane][i].cycle;
           return;
@@ -377,6 +433,10 @@ package wv_rx_tb_pkg;
       read_point = -1;
       pending_realign = 1'b0;
       stretched_next = 1'b0;
+      moved_next = 1'b0;
+      skip_next = 1'b0;
+      skip_count = 0;
+      t_previous = -1;
       member_mask = '0;
       shown_in_sync = '0;
       for (int k = 0; k < NUM_LANES; k++) begin
@@ -384,9 +444,10 @@ package wv_rx_tb_pkg;
         insync_start[k] = 1'b0;
         searching[k] = 1'b0;
         slipped[k] = 1'b0;
-        accepted[k] = 1'b0;
-        join_blocked[k] = 1'b0;
+        join_next[k] = 1'b0;
+        reload_next[k] = 1'b0;
         late_by[k] = 0;
+        ready[k] = 1'b0;
       end
     endfunction
 
@@ -491,22 +552,26 @@ package wv_rx_tb_pkg;
         insync_start[k] = in_sync[k] && en_eff[k];
         searching[k] = en_eff[k] && !insync_start[k];
         slipped[k] = 1'b0;
-        accepted[k] = 1'b0;
-        join_blocked[k] = 1'b0;
+        join_next[k] = 1'b0;
+        reload_next[k] = 1'b0;
+        ready[k] = 1'b0;
         late_by[k] = 0;
       end
+      t_previous = r_cur >= 0 ? r_cur + 13 : now + 13 - FRAME_CYCLES;
       r_cur = now;
       row = 0;
       tick_counted = next_tick;
       tick_final = next_tick;
       adopted = 1'b0;
-      note(now, $sformatf("tick %0d starts%s", next_tick, stretched ? " after a stretch" : ""));
+      note(now, $sformatf("tick %0d starts%s%s", next_tick, stretched ? " after a stretch" : "",
+                          moved ? " after a skip" : ""));
     endfunction
 
     // the first row 0: members of the set enabled in the cycle before join with their newest word 0
     function automatic void first_boundary(longint now);
       n_starts++;
       stretched = 1'b0;
+      moved = 1'b0;
       for (int k = 0; k < NUM_LANES; k++) begin
         longint seq;
         longint arrival;
@@ -522,14 +587,29 @@ package wv_rx_tb_pkg;
 
     function automatic void boundary(longint now);
       stretched = stretched_next;
+      moved = moved_next;
       stretched_next = 1'b0;
+      moved_next = 1'b0;
+      skip_next = 1'b0;
       for (int k = 0; k < NUM_LANES; k++) begin
         longint seq;
         longint arrival;
-        bit was_searching = searching[k];
         en_eff[k] = en_next[k];
         if (!en_eff[k]) begin
           in_sync[k] = 1'b0;
+          continue;
+        end
+        if (in_sync[k] && reload_next[k]) begin
+          newest_word0(k, now - 2, seq, arrival);
+          if (seq >= 0 && arrival >= now - 10) begin
+            read_seq[k] = seq;
+            delay[k] = int'(now - arrival - 1);
+            note(now, $sformatf("lane %0d moves to read delay %0d", k, delay[k]));
+          end else begin
+            in_sync[k] = 1'b0;
+            shown_in_sync[k] = 1'b0;
+            note(now, $sformatf("lane %0d has no word 0 to move to and leaves sync", k));
+          end
           continue;
         end
         if (in_sync[k]) begin
@@ -538,13 +618,10 @@ package wv_rx_tb_pkg;
             delay[k] = int'(now - arrivals[k][index].cycle - 1);
           continue;
         end
-        if (!was_searching) continue;
-        if (accepted[k]) begin
-          join_lane(k, now, accepted_seq[k]);
-        end else if (!join_blocked[k]) begin
-          newest_word0(k, now - 2, seq, arrival);
-          if (seq >= 0 && arrival >= now - 10) join_lane(k, now, seq);
-        end
+        if (!join_next[k]) continue;
+        newest_word0(k, now - 2, seq, arrival);
+        if (seq >= 0 && arrival >= now - 10) join_lane(k, now, seq);
+        else note(now, $sformatf("lane %0d has no word 0 to join on", k));
       end
       start_tick(now);
     endfunction
@@ -579,70 +656,116 @@ package wv_rx_tb_pkg;
       next_tick = tick_final + 1'b1;
     endfunction
 
-    // words 0 to 3 of a frame in order by the given cycle, carrying the given tick number
-    function automatic bit head_in_time(int lane, longint seq, longint deadline,
-                                        logic [TICK_W-1:0] tick);
-      lane_word_t head[WORDS_PER_FRAME];
-      for (int w = 0; w < 4; w++) begin
-        int index = find_arrival(lane, seq + w);
-        if (index < 0) return 1'b0;
-        if (arrivals[lane][index].cycle > deadline) return 1'b0;
-        head[w] = arrivals[lane][index].word;
-        if (head[w].data[63:60] != 4'(w)) return 1'b0;
+    // the newest write-side event of a lane up to a cycle
+    function automatic bit newest_event(int lane, longint c, output lane_event_t item);
+      for (int i = lane_history[lane].size() - 1; i >= 0; i--) begin
+        if (lane_history[lane][i].cycle <= c) begin
+          item = lane_history[lane][i];
+          return 1'b1;
+        end
       end
-      return carried_tick(head) == tick;
+      return 1'b0;
     endfunction
 
-    // late lanes, the allowed lateness and the stretch, decided while row 15 is read
-    function automatic void decide_stretch(longint now);
-      longint late_seq[NUM_LANES];
-      int limit = MAX_READ_DELAY - 1;
+    // the decision of the tick, made while row 15 is read
+    function automatic void decide(longint now);
+      longint t_now = r_cur + 13;
+      bit held[NUM_LANES];
+      int fill[NUM_LANES];
+      int frame_end[NUM_LANES];
+      bit early[NUM_LANES];
+      bit late[NUM_LANES];
+      bit far[NUM_LANES];
+      bit any_held = 1'b0;
+      bit any_ready = 1'b0;
       int stretch = 0;
       for (int k = 0; k < NUM_LANES; k++) begin
-        longint seq;
-        longint arrival;
-        late_by[k] = 0;
-        if (!searching[k] || !en_next[k]) continue;
-        newest_word0(k, r_cur + 14, seq, arrival);
-        if (seq < 0) continue;
-        late_seq[k] = seq;
-        if (arrival + 2 - r_cur >= 1 && arrival + 2 - r_cur <= 7) begin
-          late_by[k] = int'(arrival + 2 - r_cur);
-        end else if (arrival + 2 - r_cur == 8 && head_in_time(k, seq, r_cur + 12, tick_final)) begin
-          late_by[k] = 8;
-        end else if (arrival + 2 >= r_cur + 8 && arrival + 2 <= r_cur + 16) begin
-          int join_delay = int'(r_cur + 17 - (arrival + 2));
-          if (MAX_READ_DELAY - join_delay < limit) limit = MAX_READ_DELAY - join_delay;
-        end
+        lane_event_t item;
+        held[k] = insync_start[k] && en_next[k];
+        for (int w = 0; w < WORDS_PER_FRAME - 1; w++) held[k] &= read_present[k][w];
+        any_held |= held[k];
+        if (held[k]) fill[k] = int'(written_by(k, t_now) - (read_seq[k] - 1));
+        ready[k] = 1'b0;
+        early[k] = 1'b0;
+        late[k] = 1'b0;
+        far[k] = 1'b0;
+        if (!searching[k] || !en_next[k] || adopted) continue;
+        if (!newest_event(k, t_now - 2, item)) continue;
+        if (!item.good || item.cycle < t_previous - 1) continue;
+        ready[k] = 1'b1;
+        any_ready = 1'b1;
+        frame_end[k] = int'(item.cycle - t_now);
+        offset[k] = frame_end[k] - 16 * signed16(item.tick - tick_final);
+        run_length_seen[k] = item.run;
+        early[k] = offset[k] >= -MAX_LATE && offset[k] <= 0;
+        late[k] = offset[k] >= 1 && offset[k] <= MAX_LATE;
+        far[k] = !early[k] && !late[k];
+        note(now, $sformatf("lane %0d ready, offset %0d, run length %0d", k, offset[k], item.run));
       end
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (insync_start[k] && !slipped[k] && en_next[k]) begin
-          int waiting = int'(written_by(k, r_cur + 13) - (read_seq[k] - 1));
-          if (MAX_READ_DELAY - waiting < limit) limit = MAX_READ_DELAY - waiting;
+
+      if (any_held) begin
+        int surplus = MAX_READ_DELAY;
+        for (int k = 0; k < NUM_LANES; k++) begin
+          bit allowed = 1'b1;
+          if (!ready[k]) continue;
+          if (late[k]) begin
+            late_sizes.push_back(offset[k]);
+            for (int j = 0; j < NUM_LANES; j++) begin
+              if (held[j] && fill[j] + offset[k] > MAX_READ_DELAY) allowed = 1'b0;
+              if (ready[j] && early[j] && offset[k] - offset[j] > MAX_LATE) allowed = 1'b0;
+            end
+          end
+          if (far[k] || (late[k] && !allowed)) begin
+            n_skew++;
+            expect_event(k * 4 + EVENT_SKEW, r_cur + 1, r_cur + 17);
+            note(now, $sformatf("lane %0d refused at offset %0d", k, offset[k]));
+          end else if (late[k] && run_length_seen[k] >= RUN_FULL) begin
+            join_next[k] = 1'b1;
+            late_by[k] = offset[k];
+            if (offset[k] > stretch) stretch = offset[k];
+            note(now, $sformatf("lane %0d late by %0d accepted", k, offset[k]));
+          end else if (early[k]) begin
+            join_next[k] = 1'b1;
+          end
         end
-      end
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (late_by[k] == 0) continue;
-        late_sizes.push_back(late_by[k]);
-        if (late_by[k] <= limit) begin
-          accepted[k] = 1'b1;
-          accepted_seq[k] = late_seq[k] + WORDS_PER_FRAME;
-          if (late_by[k] > stretch) stretch = late_by[k];
-          note(now, $sformatf("lane %0d late by %0d accepted", k, late_by[k]));
+        if (stretch > 0) begin
+          skip_count = 0;
+          r_next = r_cur + FRAME_CYCLES + stretch;
+          stretched_next = 1'b1;
+          n_stretch++;
+          stretch_sizes.push_back(stretch);
+          expect_event(EVENT_STRETCH, r_cur + 1, r_next + 16);
+          note(now, $sformatf("stretch by %0d, next row 0 in %0d", stretch, r_next));
         end else begin
-          if (late_by[k] == 8) join_blocked[k] = 1'b1;
-          n_skew++;
-          expect_event(k * 4 + EVENT_SKEW, r_cur + 1, r_cur + 17);
-          note(now, $sformatf("lane %0d late by %0d refused, allowed %0d", k, late_by[k], limit));
+          for (int k = 0; k < NUM_LANES; k++) begin
+            if (held[k] && fill[k] - 1 < surplus) surplus = fill[k] - 1;
+            if (ready[k] && early[k] && -offset[k] < surplus) surplus = -offset[k];
+          end
+          skip_count = surplus >= 1 ? skip_count + 1 : 0;
+          if (skip_count >= SKIP_AFTER) begin
+            skip_count = 0;
+            r_next = r_cur + 2 * FRAME_CYCLES - surplus;
+            moved_next = 1'b1;
+            skip_next = 1'b1;
+            next_tick = tick_final + TICK_W'(2);
+            for (int k = 0; k < NUM_LANES; k++) reload_next[k] = held[k] && !slipped[k];
+            n_move++;
+            move_sizes.push_back(surplus);
+            expect_event(EVENT_STRETCH, r_cur + 1, r_next + 16);
+            note(now, $sformatf("skip, surplus %0d, next row 0 in %0d", surplus, r_next));
+          end else begin
+            r_next = r_cur + FRAME_CYCLES;
+          end
         end
-      end
-      r_next = r_cur + FRAME_CYCLES + stretch;
-      if (stretch > 0) begin
-        stretched_next = 1'b1;
-        n_stretch++;
-        stretch_sizes.push_back(stretch);
-        expect_event(EVENT_STRETCH, r_cur + 1, r_next + 16);
-        note(now, $sformatf("stretch by %0d, next row 0 in %0d", stretch, r_next));
+      end else if (any_ready) begin
+        skip_count = 0;
+        idle_at = r_cur + FRAME_CYCLES;
+        r_next = -1;
+        n_restart++;
+        note(now, $sformatf("no lane stays, back to start-up, idle from %0d", idle_at));
+      end else begin
+        skip_count = 0;
+        r_next = r_cur + FRAME_CYCLES;
       end
     endfunction
 
@@ -651,41 +774,47 @@ package wv_rx_tb_pkg;
       logic [NUM_LANES-1:0] out_of_sync;
       for (int k = 0; k < NUM_LANES; k++) begin
         lane_word_t frame[WORDS_PER_FRAME];
-        bit all_ok = 1'b1;
-        bit head_ok = 1'b1;
+        bit in_place = 1'b1;
+        bit index_bad = 1'b0;
+        bit crc_ok;
         bit id_fail;
         bit tick_fail;
-        bit crc_fail;
+        bit slip;
+        bit framing;
         out_of_sync[k] = !insync_start[k];
         lane_fail[k]   = 1'b1;
         if (!insync_start[k]) continue;
         for (int w = 0; w < WORDS_PER_FRAME; w++) begin
-          all_ok &= read_ok[k][w];
-          if (w < 4) head_ok &= read_ok[k][w];
+          in_place &= read_present[k][w];
+          if (w < WORDS_PER_FRAME - 1) index_bad |= read_present[k][w] && !read_ok[k][w];
           frame[w] = read_word[k][w];
         end
-        id_fail = read_ok[k][SB_LANE_ID] && read_word[k][SB_LANE_ID].sideband != 4'(k);
-        tick_fail = head_ok && carried_tick(frame) != tick_final;
-        crc_fail = all_ok && frame_crc(frame) != carried_crc(frame);
-        lane_fail[k] = !all_ok || id_fail || tick_fail || crc_fail;
-        if (!all_ok || id_fail) begin
+        in_place &= read_ok[k][WORDS_PER_FRAME-1];
+        crc_ok = in_place && read_crc_ok[k];
+        id_fail = frame[SB_LANE_ID].sideband != 4'(k);
+        tick_fail = carried_tick(frame) != tick_final;
+        slip = !in_place || (crc_ok && (index_bad || tick_fail));
+        framing = !in_place || (crc_ok && (index_bad || id_fail));
+        lane_fail[k] = !in_place || !crc_ok || index_bad || id_fail || tick_fail;
+        if (framing) begin
           n_framing++;
           expect_event(k * 4 + EVENT_FRAMING, r_cur + 1, r_cur + 17);
         end
-        if (crc_fail) begin
+        if (in_place && !crc_ok) begin
           n_crc++;
           expect_event(k * 4 + EVENT_CRC, r_cur + 1, r_cur + 17);
         end
         if (lane_fail[k])
           note(now, $sformatf(
-               "lane %0d fails: reads %b lane id %b tick %b crc %b",
+               "lane %0d fails: in place %b crc %b index %b lane id %b tick %b",
                k,
-               all_ok,
+               in_place,
+               crc_ok,
+               index_bad,
                id_fail,
-               tick_fail,
-               crc_fail
+               tick_fail
                ));
-        if (!all_ok || tick_fail) begin
+        if (slip) begin
           n_slip++;
           slipped[k] = 1'b1;
           in_sync[k] = 1'b0;
@@ -700,6 +829,7 @@ package wv_rx_tb_pkg;
       exp_rec.out_of_sync = out_of_sync;
       exp_rec.adopted = adopted;
       exp_rec.stretched = stretched;
+      exp_rec.moved = moved;
       n_ticks++;
       row = -1;
 
@@ -713,7 +843,7 @@ package wv_rx_tb_pkg;
         r_next  = -1;
         note(now, $sformatf("realign, idle from %0d", idle_at));
       end else begin
-        decide_stretch(now);
+        decide(now);
       end
     endfunction
 
@@ -733,6 +863,7 @@ package wv_rx_tb_pkg;
             read_arrival[k][row] = item.cycle;
             read_word[k][row] = item.word;
             read_ok[k][row] = item.word.data[63:60] == 4'(row);
+            if (row == WORDS_PER_FRAME - 1) read_crc_ok[k] = item.crc_ok;
           end
           read_seq[k]++;
         end
@@ -744,12 +875,48 @@ package wv_rx_tb_pkg;
       else row++;
     endfunction
 
+    function automatic void lane_event(int lane, longint now, bit good, logic [TICK_W-1:0] tick);
+      lane_event_t item;
+      if (good) begin
+        if (last_good_cycle[lane] == now - FRAME_CYCLES && tick == last_good_tick[lane] + 1'b1)
+          run_length[lane] = run_length[lane] < RUN_FULL ? run_length[lane] + 1 : RUN_FULL;
+        else run_length[lane] = 1;
+        last_good_cycle[lane] = now;
+        last_good_tick[lane]  = tick;
+      end else begin
+        run_length[lane] = 0;
+      end
+      item.cycle = now;
+      item.good = good;
+      item.tick = tick;
+      item.run = run_length[lane];
+      lane_history[lane].push_back(item);
+      if (lane_history[lane].size() > KEEP_LANE_EVENTS) void'(lane_history[lane].pop_front());
+    endfunction
+
     function automatic void take_word(longint now, int lane, lane_word_t word);
       arrival_t item;
       int index = word.data[63:60];
       longint seq = next_seq[lane];
+      bit in_order;
+      logic [CRC_W-1:0] crc_base;
+      logic [CRC_W-1:0] crc_next;
+
+      // write-side crc, restarted by every word 0; the nibble enters by place after that word 0
+      crc_position[lane] = index == 0 ? 0 : (crc_position[lane] < 15 ? crc_position[lane] + 1 : 15);
+      crc_base = index == 0 ? 32'hFFFF_FFFF : crc_run[lane];
+      crc_next = crc_block(crc_base, {
+        word.data, crc_position[lane] < SB_CRC_FIRST ? word.sideband : 4'h0
+      });
+      item.crc_ok = crc_next == {sideband_history[lane], word.sideband};
+      crc_run[lane] = crc_next;
+      sideband_history[lane] = {sideband_history[lane][23:0], word.sideband};
+
+      in_order = (index == 0 && parse_count[lane] == 0)
+          || (parse_count[lane] > 0 && index == parse_count[lane]);
       item.cycle = now;
       item.word  = word;
+      item.in_order = in_order;
       arrivals[lane].push_back(item);
       next_seq[lane]++;
       if (arrivals[lane].size() > KEEP_ARRIVALS) begin
@@ -757,6 +924,7 @@ package wv_rx_tb_pkg;
         base_seq[lane]++;
       end
 
+      if (!in_order) lane_event(lane, now, 1'b0, '0);
       if (index == 0) begin
         parse_count[lane] = 1;
         parse_w0_seq[lane] = seq;
@@ -773,9 +941,9 @@ package wv_rx_tb_pkg;
         frame.last_cycle = now;
         frame.first_seq = parse_w0_seq[lane];
         frame.tick = carried_tick(parse_words[lane]);
-        frame.good = frame_crc(parse_words[lane]) == carried_crc(parse_words[lane]) &&
-            parse_words[lane][SB_LANE_ID].sideband == 4'(lane);
+        frame.good = item.crc_ok && parse_words[lane][SB_LANE_ID].sideband == 4'(lane);
         completed[lane].push_back(frame);
+        lane_event(lane, now, frame.good, frame.tick);
       end
     endfunction
 

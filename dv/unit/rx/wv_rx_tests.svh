@@ -51,24 +51,54 @@ task automatic test_skew_sweep();
   end
 endtask
 
-// a spread of 9: the lowest-numbered set of seven wins, lane 7 is refused every tick
+// lanes that never stay out of range: refused every tick, never joined, no stretch or slip
+task automatic expect_refused(int lane, int ticks);
+  int skews_before = model.n_skew;
+  int slips_before = model.n_slip;
+  int stretches_before = model.n_stretch;
+  int moves_before = model.n_move;
+  for (int tick = 0; tick < ticks; tick++) begin
+    run_ticks(1);
+    if (model.in_sync[lane]) fail($sformatf("model has lane %0d in sync", lane));
+  end
+  expect_at_least("skew error", model.n_skew - skews_before, ticks - 2);
+  if (model.n_skew - skews_before > ticks) fail("model refused a lane twice in a tick");
+  if (model.n_slip != slips_before) fail("model slipped");
+  if (model.n_stretch != stretches_before || model.n_move != moves_before)
+    fail("model moved the read point");
+endtask
+
+// a spread of 9 at start-up, late and early: the largest set wins and the other lane is refused
 task automatic test_skew_nine();
   int skews[NUM_LANES] = '{0, 4, 4, 4, 4, 4, 4, 9};
   begin_lanes(skews);
   wait_run();
-  run_ticks(12);
-  expect_at_least("skew error", model.n_skew, 8);
-  if (model.in_sync[7]) fail("model has lane 7 in sync");
-  if (model.n_stretch != 0) fail("model stretched");
-endtask
-
-// a lane 9 cycles behind all others falls in the window of the next tick and fails its tick number
-task automatic test_skew_nine_late();
-  int skews[NUM_LANES] = '{0, 0, 0, 0, 0, 9, 0, 0};
+  run_ticks(2);
+  expect_refused(7, 16);
+  skews = '{0, 9, 9, 9, 9, 9, 9, 9};
   begin_lanes(skews);
   wait_run();
-  run_ticks(12);
-  expect_at_least("slip", model.n_slip, 4);
+  run_ticks(2);
+  expect_refused(0, 16);
+endtask
+
+// a running lane that drops 9 to 15 cycles behind or ahead of the others is refused every tick
+task automatic test_skew_nine_late();
+  int skews[NUM_LANES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+  int distances[4] = '{9, 12, 15, 7};
+  foreach (distances[i]) begin
+    frame_mods_t mods = no_mods();
+    begin_lanes(skews);
+    wait_run();
+    run_ticks(2);
+    mods.idle_before = distances[i];
+    mods.jump = distances[i] == 7 ? 1 : 0;
+    set_mods(5, future_frame(), mods);
+    wait_slip(5);
+    run_ticks(1);
+    // 7 idle cycles and a skipped tick number put lane 5 nine cycles early
+    expect_refused(5, 20);
+  end
 endtask
 
 task automatic inject_random(int frame, int kinds);
@@ -117,9 +147,9 @@ task automatic test_framing_error();
     run_ticks(3);
   end
   run_ticks(3);
-  expect_at_least("framing error", model.n_framing, 10);
-  expect_at_least("slip", model.n_slip, 4);
-  expect_at_least("rejoin", model.n_rejoin, 4);
+  expect_at_least("framing error", model.n_framing, 5);
+  expect_at_least("slip", model.n_slip, 2);
+  expect_at_least("rejoin", model.n_rejoin, 2);
 endtask
 
 task automatic test_valid_drop();
@@ -153,6 +183,8 @@ task automatic test_gap();
   mods.gap_word = 9;
   set_mods(5, future_frame(), mods);
   run_ticks(8);
+  if (model.n_stretch != 0) fail("model stretched before a run of 16 good frames");
+  run_ticks(16);
   expect_at_least("slip", model.n_slip, 1);
   expect_at_least("stretch", model.n_stretch, 1);
   if (!model.in_sync[5] || model.delay[5] != 1) fail("model did not make lane 5 the read point");
@@ -169,25 +201,45 @@ task automatic test_dead_lane();
   run_ticks(10);
   if (model.in_sync[lane]) fail("model has the dead lane in sync");
   tx[lane].dead = 1'b0;
-  run_ticks(6);
+  run_ticks(22);
   expect_at_least("rejoin", model.n_rejoin, 1);
   if (!model.in_sync[lane]) fail("model did not rejoin the lane");
+  if (read_point_lane() < 0) fail("no lane in sync has read delay 1");
 endtask
 
-// the read point stays where it was when its lane dies
+// skews with one latest lane, the given distance ahead of the next latest
+function automatic void one_latest(ref int skews[NUM_LANES], input int lane, int distance);
+  foreach (skews[k]) skews[k] = $urandom_range(8 - distance, 0);
+  skews[lane] = 8;
+  skews[(lane + 1) % NUM_LANES] = 8 - distance;
+endfunction
+
+// the read point moves back onto the latest lane left, and returns when the lane does
 task automatic test_read_point_dies();
-  int skews[NUM_LANES];
-  int lane;
-  random_skews(skews, 6);
-  begin_lanes(skews);
-  wait_run();
-  run_ticks(3);
-  lane = read_point_lane();
-  tx[lane].dead = 1'b1;
-  run_ticks(10);
-  expect_at_least("slip", model.n_slip, 1);
-  tx[lane].dead = 1'b0;
-  run_ticks(5);
+  for (int distance = 1; distance <= 8; distance++) begin
+    int skews[NUM_LANES];
+    int lane = $urandom_range(NUM_LANES - 1, 0);
+    int moves;
+    int stretches;
+    one_latest(skews, lane, distance);
+    begin_lanes(skews);
+    wait_run();
+    run_ticks(3);
+    if (read_point_lane() != lane) fail($sformatf("lane %0d is not the read point", lane));
+    moves = model.n_move;
+    stretches = model.n_stretch;
+    tx[lane].dead = 1'b1;
+    run_ticks(4);
+    if (model.n_move != moves + 1 || model.move_sizes[$] != distance)
+      fail($sformatf("model did not skip once with surplus %0d", distance));
+    if (read_point_lane() < 0) fail("no lane in sync has read delay 1 after the skip");
+    run_ticks(6);
+    tx[lane].dead = 1'b0;
+    run_ticks(22);
+    if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != distance)
+      fail($sformatf("model did not stretch once by %0d when the lane returned", distance));
+    expect_delay(lane, 1);
+  end
 endtask
 
 task automatic test_late_rejoin();
@@ -195,6 +247,8 @@ task automatic test_late_rejoin();
     int skews[NUM_LANES];
     int lane;
     int stretches;
+    int moves;
+    int surplus;
     frame_mods_t mods = no_mods();
     random_skews(skews, 8 - late);
     begin_lanes(skews);
@@ -202,11 +256,15 @@ task automatic test_late_rejoin();
     run_ticks(3);
     lane = read_point_lane();
     stretches = model.n_stretch;
+    moves = model.n_move;
     mods.idle_before = late;
     set_mods(lane, future_frame(), mods);
     run_ticks(8);
-    if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != late)
-      fail($sformatf("model did not stretch by %0d", late));
+    if (model.n_stretch != stretches) fail("model stretched before a run of 16 good frames");
+    run_ticks(16);
+    surplus = model.n_move != moves ? model.move_sizes[$] : 0;
+    if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != late + surplus)
+      fail($sformatf("model did not stretch by %0d", late + surplus));
     if (!model.in_sync[lane] || model.delay[lane] != 1)
       fail($sformatf("model did not make lane %0d the read point", lane));
   end
@@ -243,8 +301,8 @@ task automatic test_align_ahead();
   apply_reset(3);
   wait_run();
   if (model.insync_start[7]) fail("model started with lane 7");
-  run_ticks(12);
-  expect_at_least("slip", model.n_slip, 3);
+  run_ticks(1);
+  expect_refused(7, 12);
 endtask
 
 task automatic jump_lanes(logic [NUM_LANES-1:0] lanes, int jump);
@@ -310,10 +368,14 @@ task automatic test_lone_rejoin();
   mods.jump = 5;
   set_mods(2, future_frame(), mods);
   tx[2].dead = 1'b0;
-  run_ticks(5);
-  expect_at_least("adoption", model.n_adopt, 1);
+  run_ticks(8);
+  expect_at_least("start-up", model.n_restart, 1);
+  expect_delay(2, 1);
+  // the others carry tick numbers five behind lane 2 and are refused
   for (int k = 0; k < NUM_LANES; k++) tx[k].dead = 1'b0;
   run_ticks(6);
+  expect_at_least("skew error", model.n_skew, 6);
+  expect_out(0);
 endtask
 
 task automatic wait_idle();
@@ -365,7 +427,7 @@ task automatic test_lane_enable();
   if (model.in_sync[2]) fail("model kept the disabled lane in sync");
   to_mid_tick();
   ctrl_rx_lane_en[2] = 1'b1;
-  run_ticks(4);
+  run_ticks(20);
 
   lane = read_point_lane();
   to_mid_tick();
@@ -373,14 +435,14 @@ task automatic test_lane_enable();
   run_ticks(3);
   to_mid_tick();
   ctrl_rx_lane_en[lane] = 1'b1;
-  run_ticks(4);
+  run_ticks(20);
 
   to_mid_tick();
   ctrl_rx_lane_en = '0;
   run_ticks(3);
   to_mid_tick();
   ctrl_rx_lane_en = '1;
-  run_ticks(6);
+  run_ticks(22);
   expect_at_least("rejoin", model.n_rejoin, 10);
   for (int k = 0; k < NUM_LANES; k++)
     if (!model.in_sync[k]) fail($sformatf("model left lane %0d out of sync", k));
@@ -418,7 +480,7 @@ task automatic test_startup_bad();
   apply_reset(2);
   wait_run();
   if (model.insync_start[4] || model.insync_start[6]) fail("model started with a bad lane");
-  run_ticks(8);
+  run_ticks(24);
   expect_at_least("rejoin", model.n_rejoin, 2);
 endtask
 
@@ -536,7 +598,7 @@ task automatic test_several_late();
   late_frame(4, frame, 5);
   late_frame(6, frame, 7);
   stretches = model.n_stretch;
-  run_ticks(5);
+  run_ticks(22);
   if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 7)
     fail("model did not stretch once by 7");
   expect_delay(6, 1);
@@ -555,7 +617,7 @@ task automatic test_several_late();
   late_frame(7, frame, 7);
   stretches = model.n_stretch;
   refusals  = model.n_skew;
-  run_ticks(7);
+  run_ticks(22);
   if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 5)
     fail("model did not stretch once by 5");
   expect_at_least("skew error", model.n_skew - refusals, 3);
@@ -567,7 +629,7 @@ task automatic test_several_late();
   mods.idle_before = 6;
   mods.jump = 1;
   set_mods(7, future_frame(), mods);
-  run_ticks(5);
+  run_ticks(8);
   expect_delay(7, 9);
 
   // lane 0 would join with read delay 7, so lane 2 late by 3 is refused without a stretch
@@ -593,7 +655,7 @@ task automatic test_several_late();
   mods.idle_before = 13;
   mods.jump = 1;
   set_mods(2, future_frame(), mods);
-  run_ticks(5);
+  run_ticks(8);
   expect_delay(2, 1);
 endtask
 
@@ -634,24 +696,28 @@ task automatic test_collect_enable();
   if (model.read_point != 7) fail("model did not take lane 7 as the read point");
   if (model.insync_start[4] || model.insync_start[7]) fail("model started with lane 4 or 7");
   expect_delay(0, 6);
+  // without lane 7 every lane has a surplus of 5, so the third decision skips a tick
+  run_ticks(3);
   run_to_row0();
-  expect_delay(4, 6);
+  if (model.n_move != 1 || model.move_sizes[$] != 5) fail("model did not skip with surplus 5");
+  expect_delay(0, 1);
+  expect_delay(4, 1);
   run_ticks(2);
   to_mid_tick();
   ctrl_rx_lane_en[7] = 1'b1;
-  run_ticks(3);
+  run_ticks(20);
   expect_delay(7, 1);
+  expect_delay(0, 6);
   run_ticks(2);
 endtask
 
-// word 0 readable exactly 8 cycles after row 0: late when its tick number matches, else a join
+// a lane exactly 8 cycles late or early: the tick number tells which
 task automatic test_rejoin_exact8();
   int skews[NUM_LANES];
-  int frame;
   int stretches;
   frame_mods_t mods;
 
-  // late by 8 with the right tick number
+  // late by 8 with the right tick number: accepted after a run of 16
   foreach (skews[k]) skews[k] = 0;
   begin_lanes(skews);
   wait_run();
@@ -659,7 +725,7 @@ task automatic test_rejoin_exact8();
   stretches = model.n_stretch;
   late_frame(3, future_frame(), 8);
   wait_slip(3);
-  wait_join(3);
+  run_ticks(20);
   if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 8)
     fail("model did not stretch once by 8");
   expect_delay(3, 1);
@@ -676,54 +742,40 @@ task automatic test_rejoin_exact8();
   expect_delay(0, 9);
   run_ticks(2);
 
-  // words 0 to 3 complete only in r + 13
+  // 8 cycles late with the tick number of the tick after is 8 cycles early
   begin_lanes(skews);
   wait_run();
   run_ticks(2);
   stretches = model.n_stretch;
-  frame = future_frame();
-  late_frame(3, frame, 8);
   mods = no_mods();
-  mods.gap_word = 2;
-  mods.gap_length = 4;
-  set_mods(3, frame + 1, mods);
-  wait_slip(3);
-  wait_join(3);
-  if (model.n_stretch != stretches) fail("model stretched for words that came too late");
-  expect_delay(3, 9);
-  mods = no_mods();
-  mods.idle_before = 4;
+  mods.idle_before = 8;
   mods.jump = 1;
   set_mods(3, future_frame(), mods);
-  run_ticks(6);
-  expect_delay(3, 1);
+  wait_slip(3);
+  wait_join(3);
+  if (model.n_stretch != stretches) fail("model stretched");
+  expect_delay(3, 9);
 
-  // words 0 to 3 in time with another tick number, then the next frame late by 8
+  // 8 cycles late with the tick number of the tick before is 24 cycles late, refused
   begin_lanes(skews);
   wait_run();
   run_ticks(2);
-  stretches = model.n_stretch;
-  frame = future_frame();
-  late_frame(3, frame, 8);
   mods = no_mods();
-  mods.glitch = 16'h8000;
-  set_mods(3, frame + 1, mods);
+  mods.idle_before = 8;
+  mods.jump = -1;
+  set_mods(3, future_frame(), mods);
   wait_slip(3);
-  wait_join(3);
-  if (model.n_stretch != stretches) fail("model stretched for a wrong tick number");
-  expect_delay(3, 9);
-  wait_slip(3);
-  wait_join(3);
-  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 8)
-    fail("model did not stretch once by 8");
-  expect_delay(3, 1);
-  run_ticks(2);
+  run_ticks(1);
+  expect_refused(3, 20);
 endtask
 
 // a lane that slips is out for the next tick although its word 0 falls in that tick's window
 task automatic test_slip_boundary();
   int skews[NUM_LANES];
+  int latest = 0;
   random_skews(skews, 8);
+  foreach (skews[k]) if (skews[k] > skews[latest]) latest = k;
+  skews[(latest + 1) % NUM_LANES] = skews[latest];
   begin_lanes(skews);
   wait_run();
   run_ticks(2);
@@ -747,14 +799,202 @@ task automatic test_slip_boundary();
     if (!model.slipped[lane]) fail($sformatf("model did not slip lane %0d", lane));
     run_to_row0();
     model.newest_word0(lane, model.r_cur - 2, seq, arrival);
-    if (seq < 0 || arrival < model.r_cur - 10)
+    // after dropped words the next word 0 breaks the order and is no read position
+    if ((round % 3 != 2) && (seq < 0 || arrival < model.r_cur - 10))
       fail($sformatf("lane %0d has no word 0 in the window of the tick after its slip", lane));
     if (model.insync_start[lane]) fail($sformatf("model rejoined lane %0d at once", lane));
+    // a lane whose word 15 comes 0 or 1 cycle before the read point's misses the first window
     run_to_row0();
+    if (!model.insync_start[lane]) run_to_row0();
+    if (!model.insync_start[lane] && (round % 3 == 2)) run_to_row0();
     if (!model.insync_start[lane])
-      fail($sformatf("model did not rejoin lane %0d a tick later", lane));
+      fail($sformatf("model did not rejoin lane %0d in time", lane));
     run_ticks(2);
   end
+endtask
+
+// a late lane is taken only on a run of 16 good frames, and a gap in its frame fails one tick
+task automatic test_late_gap();
+  int skews[NUM_LANES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+  int frame;
+  int stretches;
+  int slips;
+  frame_mods_t mods = no_mods();
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(2);
+  stretches = model.n_stretch;
+  frame = future_frame();
+  mods.idle_before = 1;
+  mods.gap_word = 5;
+  mods.gap_length = 2;
+  set_mods(6, frame, mods);
+  mods = no_mods();
+  mods.crc_flip = 1'b1;
+  set_mods(6, frame + 6, mods);
+  wait_slip(6);
+  slips = model.n_slip;
+  run_ticks(19);
+  if (model.n_stretch != stretches) fail("model accepted a lane on a broken run");
+  if (model.in_sync[6]) fail("model has lane 6 in sync");
+  run_ticks(8);
+  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 3)
+    fail("model did not stretch once by 3");
+  expect_delay(6, 1);
+  if (model.n_slip != slips) fail("model slipped a lane after it joined");
+
+  // the late lane in sync gets a gap in one frame: that tick fails and the lane slips once
+  slips = model.n_slip;
+  mods = no_mods();
+  mods.gap_word = 9;
+  mods.gap_length = 1;
+  set_mods(6, future_frame(), mods);
+  wait_slip(6);
+  if (model.n_slip != slips + 1) fail("model slipped more than the lane with the gap");
+  run_ticks(24);
+  expect_delay(6, 1);
+  if (model.n_slip != slips + 1) fail("model slipped again");
+endtask
+
+// a false word 0 inside a frame on one lane at zero skew costs that lane one tick
+task automatic test_false_word0();
+  int skews[NUM_LANES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+  frame_mods_t mods = no_mods();
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(3);
+  mods.index_xor[2] = 4'h4;
+  mods.index_xor[8] = 4'h8;
+  set_mods(3, future_frame(), mods);
+  run_ticks(8);
+  if (model.n_crc != 1) fail($sformatf("model counted %0d CRC errors", model.n_crc));
+  if (model.n_slip != 0 || model.n_stretch != 0 || model.n_move != 0 || model.n_skew != 0)
+    fail("model slipped, refused or moved the read point");
+  if (model.n_lane_fail != 1) fail($sformatf("model failed %0d lane ticks", model.n_lane_fail));
+  expect_delay(3, 1);
+endtask
+
+// a flipped word index on a lane 8 cycles ahead loses that tick only, except in word 15
+task automatic test_index_flip_early();
+  int skews[NUM_LANES] = '{0, 8, 8, 8, 8, 8, 8, 8};
+  frame_mods_t mods = no_mods();
+  int failures;
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(3);
+  failures = model.n_lane_fail;
+  mods.index_xor[12] = 4'h1;
+  set_mods(0, future_frame(), mods);
+  run_ticks(6);
+  if (model.n_crc != 1 || model.n_slip != 0) fail("model did not fail exactly one tick");
+  if (model.n_lane_fail != failures + 1) fail("model failed more than one lane tick");
+  expect_delay(0, 9);
+
+  // word 15 read with another index is not the frame's word 15: a slip, back a tick later
+  mods = no_mods();
+  mods.index_xor[15] = 4'h2;
+  set_mods(0, future_frame(), mods);
+  wait_slip(0);
+  wait_join(0);
+  expect_delay(0, 9);
+  if (model.n_stretch != 0 || model.n_move != 0) fail("model moved the read point");
+endtask
+
+// a wrong word index under a matching crc is a misplaced frame: a slip, not a crc error
+task automatic test_index_good_crc();
+  int skews[NUM_LANES] = '{0, 2, 2, 2, 2, 2, 2, 2};
+  frame_mods_t mods = no_mods();
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(3);
+  mods.index_word  = 14;
+  mods.index_value = 4'd2;
+  set_mods(0, future_frame(), mods);
+  wait_slip(0);
+  if (model.n_crc != 0 || model.n_framing != 1) fail("model did not count one framing error");
+  wait_join(0);
+  expect_delay(0, 3);
+endtask
+
+// every front end restarts with a new phase; the lanes come back in sync with their old skews
+task automatic test_restart_all();
+  repeat (4) begin
+    int skews[NUM_LANES];
+    int latest = 0;
+    int shift = $urandom_range(15, 1);
+    int jump = $urandom_range(1, 0) == 1 ? 3 : 0;
+    random_skews(skews, 8);
+    foreach (skews[k]) if (skews[k] > skews[latest]) latest = k;
+    begin_lanes(skews);
+    wait_run();
+    run_ticks(3);
+    for (int k = 0; k < NUM_LANES; k++) begin
+      frame_mods_t mods = no_mods();
+      mods.idle_before = shift;
+      mods.jump = jump;
+      set_mods(k, future_frame(), mods);
+    end
+    run_ticks(40);
+    expect_at_least("start-up", model.n_restart, 1);
+    for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[latest] - skews[k]);
+  end
+endtask
+
+// a lane that stays in sync but dies in the skipped tick has no word 0 to move to
+task automatic test_skip_dead_lane();
+  int skews[NUM_LANES];
+  int lane = $urandom_range(NUM_LANES - 1, 0);
+  int other = (lane + 1) % NUM_LANES;
+  longint limit;
+  one_latest(skews, lane, 3);
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(3);
+  tx[lane].dead = 1'b1;
+  limit = cycle + 16 * 8;
+  while (!model.skip_next && cycle < limit) step();
+  if (!model.skip_next) fail("model did not decide a skip");
+  // the lane dies after most of the skipped frame, before the word 0 it would move to
+  run(8);
+  tx[other].dead = 1'b1;
+  run_to_row0();
+  if (model.insync_start[other]) fail($sformatf("model kept lane %0d in sync", other));
+  if (model.n_slip != 1) fail("model counted a slip for the lane that left sync");
+  run_ticks(4);
+  tx[other].dead = 1'b0;
+  tx[lane].dead = 1'b0;
+  run_ticks(24);
+  expect_delay(lane, 1);
+  expect_delay(other, 4);
+endtask
+
+// the read-point lane dies and returns every few ticks: one skip, no stretch while it flickers
+task automatic test_flicker();
+  int skews[NUM_LANES];
+  int lane = $urandom_range(NUM_LANES - 1, 0);
+  int moves;
+  int stretches;
+  one_latest(skews, lane, 3);
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(3);
+  moves = model.n_move;
+  stretches = model.n_stretch;
+  tx[lane].dead = 1'b1;
+  run_ticks(5);
+  tx[lane].dead = 1'b0;
+  run_ticks(3);
+  repeat (12) begin
+    tx[lane].dead = 1'b1;
+    run_ticks($urandom_range(3, 1));
+    tx[lane].dead = 1'b0;
+    run_ticks($urandom_range(8, 2));
+  end
+  if (model.n_move != moves + 1) fail($sformatf("model skipped %0d times", model.n_move - moves));
+  if (model.n_stretch != stretches) fail("model stretched for a flickering lane");
+  run_ticks(20);
+  if (model.n_stretch != stretches + 1) fail("model did not take the lane back");
+  expect_delay(lane, 1);
 endtask
 
 task automatic run_test(string name);
@@ -786,6 +1026,13 @@ task automatic run_test(string name);
     "collect_enable": test_collect_enable();
     "rejoin_exact8": test_rejoin_exact8();
     "slip_boundary": test_slip_boundary();
+    "late_gap": test_late_gap();
+    "false_word0": test_false_word0();
+    "index_flip_early": test_index_flip_early();
+    "restart_all": test_restart_all();
+    "index_good_crc": test_index_good_crc();
+    "skip_dead_lane": test_skip_dead_lane();
+    "flicker": test_flicker();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -215,9 +215,65 @@ module wv_sorter_checker
       cand_sorter_valid && !cand_sorter_first |-> slots_after_list)
   else $error("sorter slots not below the rows already listed");
 
+  // reference list since the first row, one candidate inserted at a time
+  typedef slot_t [LIST_LENGTH-1:0] list_t;
+
+  list_t reference_q;
+  list_t reference_next;
+  logic  reference_match;
+
+  function automatic list_t insert(input list_t old_list, input slot_t x);
+    list_t new_list;
+    logic  placed;
+    placed   = 1'b0;
+    new_list = old_list;
+    if (x.valid) begin
+      for (int k = 0; k < LIST_LENGTH; k++) begin
+        if (!placed && (!old_list[k].valid || ahead(x, old_list[k]))) begin
+          placed = 1'b1;
+          new_list[k] = x;
+          for (int m = k + 1; m < LIST_LENGTH; m++) begin
+            new_list[m] = old_list[m-1];
+          end
+        end
+      end
+    end
+    return new_list;
+  endfunction
+
+  always_comb begin
+    reference_next = cand_sorter_first ? list_t'('0) : reference_q;
+    for (int j = 0; j < NUM_INPUTS; j++) begin
+      reference_next = insert(reference_next, cand_sorter_slots[j]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference_q <= '0;
+    end else if (cand_sorter_valid) begin
+      reference_q <= reference_next;
+    end
+  end
+
+  always_comb begin
+    reference_match = 1'b1;
+    for (int k = 0; k < LIST_LENGTH; k++) begin
+      if ((sorter_framer_list[k].valid != reference_q[k].valid) ||
+          (reference_q[k].valid && (sorter_framer_list[k] != reference_q[k]))) begin
+        reference_match = 1'b0;
+      end
+    end
+  end
+
+  a_matches_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) reference_match)
+  else $error("sorter list is not the top %0d of the candidates since the first row", LIST_LENGTH);
+
 endmodule
 
 bind wv_sorter wv_sorter_checker #(
+    .slot_t     (slot_t),
     .LIST_LENGTH(LIST_LENGTH),
     .NUM_INPUTS (NUM_INPUTS),
     .KEY_W      (KEY_W)

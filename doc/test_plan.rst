@@ -1,0 +1,466 @@
+Weaverville-CTP test plan
+=========================
+
+The block is verified by self-checking simulation at two levels. Three unit
+benches drive the link receiver, the tower solver and the sorter on their own,
+and the top-level bench drives ``wv_top`` in both builds through eight lane
+transmitter models and an APB host. Every run is one line of
+``dv/tests.list`` and runs under Verilator and under the event-driven
+simulator. Concurrent assertions in bound checker modules run in every run.
+Line and branch coverage and the cover points below are measured by ``make
+coverage`` on the Verilator runs.
+
+Benches
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - device under test
+     - reference
+   * - ``rx``
+     - ``wv_link_rx``
+     - receiver model of the unit bench, cycle by cycle from the alignment
+       rules
+   * - ``solver``
+     - ``wv_tower_solver``
+     - vectors of the NumPy model (double-precision solve), commit and verdict
+       timing from the bench
+   * - ``sorter``
+     - ``wv_sorter``, at full size and at a small size
+     - sorted reference list of the bench
+   * - ``top``
+     - ``wv_top``, default and stripped builds
+     - transaction-level reference model of the frame, the registers and the
+       counters
+
+Features and tests
+------------------
+
+Tests are named as bench and test. A feature is exercised where its tests
+pass and its cover points below are hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - feature
+     - corner cases
+     - tests
+   * - lane framing and CRC
+     - bit errors in payload, flags, CRC nibble and word index, wrong lane
+       ID, valid dropped, gaps, dead lanes
+     - rx ``crc_error``, ``framing_error``, ``valid_drop``, ``gap``,
+       ``dead_lane``, ``late_gap``, ``false_word0``, ``index_flip_early``,
+       ``index_good_crc``, top ``crc_seed``, ``align_gaps``, ``late_gap``,
+       ``review_flip``, ``review_index``
+   * - deskew and read point
+     - every lane at every skew from 0 to 8, lanes 9 cycles early or late,
+       read-point lane dies, the read point moving earlier by a skipped tick,
+       a restart of every lane
+     - rx ``static_skew``, ``skew_sweep``, ``skew_nine``, ``skew_nine_late``,
+       ``read_point_dies``, ``skip_dead_lane``, ``restart_all``, top ``skew``,
+       ``align_cases``, ``out_of_range``, ``recovery``, ``review_resync``,
+       ``rx_stress``, ``smoke``
+   * - start-up
+     - largest agreeing set, a lane a tick ahead, bad frames during collect,
+       lane enables changing during collect
+     - rx ``align_ahead``, ``startup_bad``, ``collect_enable``, top
+       ``align_collect_enable``
+   * - running alignment
+     - slip, relock, rejoin early and late, exactly 8 cycles, several late
+       lanes, stretch, strict-majority tick adoption, four against four,
+       realign, lane enables
+     - rx ``late_rejoin``, ``rejoin_early8``, ``rejoin_exact8``,
+       ``several_late``, ``slip_boundary``, ``jump_all``, ``jump_seven``,
+       ``majority_tie``, ``lone_rejoin``, ``realign``, ``lane_enable``,
+       ``beyond_window``, ``flicker``, top ``realign_restart``,
+       ``align_late_rejoin``, ``align_several_late``, ``align_exact8``,
+       ``align_slip_boundary``, ``align_beyond_window``
+   * - tower solver
+     - corners of the input and coefficient ranges, negative solves, clamps,
+       saturation, unconfigured towers, showers
+     - solver ``solver_corner``, ``solver_random``, ``solver_negative``,
+       ``solver_clamp``, ``solver_sat``, ``solver_unconfigured``,
+       ``solver_shower``, top ``negative``, ``saturation``, ``unconfigured``,
+       ``shower``
+   * - staging and commit
+     - commit in every row of a tick and out of run, commit while a commit is
+       pending, staging writes held by a pending commit, readback
+     - solver ``solver_commit_idle``, ``solver_commit_run``,
+       ``solver_readback``, top ``commit_traffic``, ``commit_pending``
+   * - lane verdicts
+     - towers of a failing lane zeroed, a CRC error on the lane that carries a
+       seed, every lane failing
+     - solver ``solver_verdict``, top ``crc_seed``, ``saturation``
+   * - windows and candidates
+     - plateaus of equal windows, the asymmetric tie rule, EM cut, isolation,
+       H_T, a saturated tower in a jet
+     - top ``plateau``, ``thresholds``, ``top8``, ``saturation``, ``random``
+   * - sorters
+     - an insert at every list position, ties between old and new entries and
+       within a row, a full list, empty rows, back-to-back ticks
+     - sorter ``random``, ``ties``, ``empty``, ``all_equal``, ``full``,
+       ``consecutive``, ``extremes``, ``reset``, top ``top8``
+   * - thresholds
+     - a change in every row of a tick, each register alone
+     - top ``thresholds``, ``random``
+   * - registers and counters
+     - register map, reset values, reserved bits, unmapped addresses,
+       counter clear in the cycle of an event, counter saturation
+     - top ``regs``, ``unmapped``, ``counter_clear``, ``clear_events``,
+       ``counter_saturation``
+   * - spy buffer
+     - every source, capture lengths, a read during a capture, re-arm
+     - top ``spy``
+   * - reset
+     - reset in mid-traffic, traffic and an APB access in the first cycle
+       after reset
+     - rx ``reset_traffic``, sorter ``reset``, top ``reset_traffic``,
+       ``reset_transfer``
+
+Coverage
+--------
+
+``make coverage`` builds every bench once per build with Verilator's line and
+user coverage, runs every Verilator line of ``dv/tests.list`` on these
+builds, merges the data files of all runs and writes the report
+``coverage/report.txt`` in the build folder. Lines are counted from the lcov
+records of the merged data. A branch is one branch point (``if``, ``else``,
+case item or conditional operator arm) of a source line, counted once over
+every instance and both builds. The bar is 90 % of the lines and 90 % of the
+branches of every RTL file.
+
+The target fails when a run fails (a listed known failure still counts its
+coverage), a run leaves no data file, the merge fails, no line or cover point
+was measured, a file is under the bar, or a cover point is missed, unless the
+file or the point is listed with its reason in
+``dv/coverage/known_misses.list``. Exclusions are Verilator ``coverage_off``
+lines in ``dv/coverage/exclusions.vlt``, each with its reason. There are four,
+all of the same kind. Verilator never counts an ``if`` arm of a function that
+ends in a ``return`` (version 5.052), so such an arm reads zero
+whether it runs or not. The pointer wrap and the two lap cases of the fill in
+``wv_deskew_fifo`` and the signed top slice in ``wv_solver_column`` are such
+arms, and are excluded with their line. Three of them are taken all the time
+under traffic (the wrap every nine words, the lap case after every wrap, the
+top slice in every product). Whether the third fill case, a read address
+ahead of the write address on the same lap, ever runs is not measured. The
+target fails when an excluded line no longer holds an ``if``, so that an edit
+of these files cannot move an exclusion onto another line unnoticed.
+
+The files ``wv_pkg.sv``, ``wv_crc_pkg.sv`` and ``wv_top.sv`` have no points,
+because they hold declarations, functions that are inlined into their callers,
+instances and continuous assignments only.
+
+The figures below were measured by ``make coverage`` on 140 Verilator runs of
+the four benches in both builds. Three of the runs failed (``top rx_stress``
+of the stripped build with seeds 5 and 6, on the receiver checker's FIFO
+overflow assertion, and ``top counter_saturation`` of the stripped build,
+stopped by the bench watchdog), so the target itself failed on that ground.
+Their coverage up to the stop is included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines hit
+     - branches hit
+     - result
+   * - ``wv_align_startup.sv``
+     - 93 of 93 (100.0 %)
+     - 30 of 30 (100.0 %)
+     - meets the bar
+   * - ``wv_aligner.sv``
+     - 197 of 197 (100.0 %)
+     - 58 of 58 (100.0 %)
+     - meets the bar
+   * - ``wv_cand_builder.sv``
+     - 176 of 176 (100.0 %)
+     - 24 of 24 (100.0 %)
+     - meets the bar
+   * - ``wv_coef_bank.sv``
+     - 36 of 37 (97.3 %)
+     - 10 of 10 (100.0 %)
+     - meets the bar
+   * - ``wv_counters.sv``
+     - 29 of 29 (100.0 %)
+     - 8 of 8 (100.0 %)
+     - meets the bar
+   * - ``wv_crc_pkg.sv``
+     - none
+     - none
+     - no points
+   * - ``wv_ctrl.sv``
+     - 112 of 112 (100.0 %)
+     - 33 of 34 (97.1 %)
+     - meets the bar
+   * - ``wv_deskew_fifo.sv``
+     - 40 of 40 (100.0 %)
+     - 18 of 18 (100.0 %)
+     - meets the bar
+   * - ``wv_framer.sv``
+     - 148 of 148 (100.0 %)
+     - 24 of 24 (100.0 %)
+     - meets the bar
+   * - ``wv_lane_rx.sv``
+     - 96 of 96 (100.0 %)
+     - 50 of 50 (100.0 %)
+     - meets the bar
+   * - ``wv_link_rx.sv``
+     - 9 of 9 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - meets the bar
+   * - ``wv_local_max.sv``
+     - 19 of 19 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - meets the bar
+   * - ``wv_pkg.sv``
+     - none
+     - none
+     - no points
+   * - ``wv_ram_sp.sv``
+     - 6 of 6 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - meets the bar
+   * - ``wv_reset_sync.sv``
+     - 7 of 7 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - meets the bar
+   * - ``wv_solver_column.sv``
+     - 64 of 64 (100.0 %)
+     - 8 of 8 (100.0 %)
+     - meets the bar
+   * - ``wv_sorter.sv``
+     - 83 of 83 (100.0 %)
+     - 20 of 20 (100.0 %)
+     - meets the bar
+   * - ``wv_spy.sv``
+     - 54 of 54 (100.0 %)
+     - 18 of 18 (100.0 %)
+     - meets the bar
+   * - ``wv_tick_vote.sv``
+     - 43 of 43 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - meets the bar
+   * - ``wv_top.sv``
+     - none
+     - none
+     - no points
+   * - ``wv_tower_solver.sv``
+     - 56 of 56 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - meets the bar
+   * - ``wv_verdict_hold.sv``
+     - 30 of 30 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - meets the bar
+   * - ``wv_window_engine.sv``
+     - 54 of 54 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - meets the bar
+   * - all files
+     - 1352 of 1353 (99.9 %)
+     - 363 of 364 (99.7 %)
+     - meets the bar
+
+The missed line is the empty ``default`` arm of the staging word decode in
+``wv_coef_bank``, which the address decode never reaches, because it refuses
+word offset 3. The missed branch is the last ``else`` of the APB handshake in
+``wv_ctrl``, which needs a second setup cycle after an accepted setup, and the
+APB protocol has none. Both are left in the count.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in the bound modules
+``dv/checkers/wv_cover_*.sv``. Where a point is needed for every value of an
+index (list position, row, lane), it is a covergroup bin sampled from the
+bound module, because Verilator merges the cover properties of one generate
+loop into one point. The report names a property by its module and label and
+a bin by its covergroup, coverpoint and bin. A point counts as hit when any
+run of any bench or build hits it. Every missed point is listed with its
+reason in ``dv/coverage/known_misses.list``, and the reason is repeated in the
+tables below.
+
+Receiver
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - cover point
+     - event
+     - result
+   * - ``cg_rx_lane_skew`` bins ``lane[k]_x_skew[s]``
+     - lane k stays in sync at the decision of a tick with read delay s + 1,
+       for every lane and every skew s from 0 to 8
+     - hit for every lane and skew
+   * - ``cg_rx_lane_event`` bins ``lane[k]_x_crc``, ``_framing``,
+       ``_slip``
+     - a CRC, framing or slip event on lane k
+     - hit for every lane
+   * - ``cg_rx_lane_event`` bins ``lane[k]_x_skew``
+     - a skew error (refused lane) on lane k
+     - hit for every lane
+   * - ``cg_rx_lane_event`` bins ``lane[k]_x_rejoin``
+     - lane k back in sync after a slip (relock and rejoin)
+     - hit for every lane
+   * - ``wv_cover_aligner.c_slip``, ``c_early_lane_joins``,
+       ``c_late_lane_accepted``, ``c_two_late_lanes_accepted``,
+       ``c_lane_refused``
+     - the decisions of a tick on its searching and in-sync lanes
+     - hit
+   * - ``wv_cover_aligner.c_stretch``, ``c_stretch_longest``, ``c_skip``,
+       ``c_restart``
+     - the read point moves later (by up to 8 cycles), earlier by a skipped
+       tick, or restarts with no lane in sync
+     - hit
+   * - ``wv_cover_aligner.c_tick_adopted``, ``c_realign_in_run``,
+       ``wv_cover_link_rx.c_tick_adopted``, ``c_read_point_stretched``,
+       ``c_realign_in_run``, ``c_run_to_idle``, ``c_collect_to_run``
+     - tick adoption, a stretched tick record, realign during run and the
+       return to start-up
+     - hit
+   * - ``wv_cover_link_rx.c_realign_in_collect``
+     - realign while the aligner collects
+     - hit
+   * - ``wv_cover_link_rx.c_every_lane_failing``,
+       ``c_lane_out_of_sync_in_record``, ``c_lane_disabled_in_run``,
+       ``c_all_lanes_out_of_sync_in_run``
+     - failing, disabled and out-of-sync lanes in the tick record
+     - hit
+
+Solver and verdicts
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - cover point
+     - event
+     - result
+   * - ``cg_solver_commit_row`` bins ``at[0]`` to ``at[15]``
+     - a commit request in each row of a tick while the aligner runs
+     - hit for every row
+   * - ``wv_cover_tower_solver.c_commit_between_rows``,
+       ``c_commit_out_of_run``, ``c_copy_at_last_row``, ``c_copy_out_of_run``,
+       ``c_stage_write_in_copy_cycle``, ``c_commit_in_copy_cycle``,
+       ``c_epoch_wrap``
+     - commit and copy timing, a staging write and a new commit in the copy
+       cycle, the epoch wrapping from 255 to 0
+     - hit
+   * - ``wv_cover_solver_column.c_saturated``,
+       ``c_scintillation_below_pedestal``, ``c_cherenkov_below_pedestal``
+     - a saturated input and inputs below their pedestals
+     - hit
+   * - ``wv_cover_solver_column.c_e_negative``, ``c_e_over_range``,
+       ``c_f_negative``, ``c_f_above_e``
+     - negative solves and both clamps of E and F
+     - hit
+   * - ``wv_cover_verdict_hold.c_energy_zeroed_by_verdict``,
+       ``c_saturation_zeroed_by_verdict``, ``c_all_lanes_failing``
+     - towers with energy or saturation zeroed by a lane verdict, as on the
+       lane that carries a seed, and a tick with every lane failing
+     - hit
+
+Candidates and sorters
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - cover point
+     - event
+     - result
+   * - ``wv_cover_local_max.c_peak_with_equal_later_neighbour``,
+       ``c_equal_pair_in_row``, ``c_equal_pair_in_column``,
+       ``c_two_peaks_in_row``
+     - plateaus and the asymmetric tie rule of the local maxima
+     - hit
+   * - ``cg_sorter_insert`` bins ``at[0]`` to ``at[7]``
+     - a new entry inserted at each list position (full-size sorters)
+     - hit for every position
+   * - ``wv_cover_sorter.c_tie_old_new``, ``c_tie_in_row``
+     - equal keys between a listed and a new entry, and within one row
+     - hit
+   * - ``wv_cover_sorter.c_full_list``, ``c_full_list_pushed_out``,
+       ``c_full_list_new_dropped``, ``c_empty_row``, ``c_last_row``,
+       ``g_full.c_first_row_into_full_list``
+     - a full list, an entry pushed out, a new entry dropped, rows without
+       candidates, the last row, the first row filling the list
+     - hit
+   * - ``wv_cover_sorter.g_jet.c_saturated_jet_listed``
+     - a jet with a saturated tower in the final list
+     - hit
+
+Control, registers and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - cover point
+     - event
+     - result
+   * - ``cg_top_threshold_row`` bins ``at[0]`` to ``at[15]``
+     - a threshold register changes in each row of a tick
+     - hit for every row
+   * - ``wv_cover_ctrl.c_commit_request_while_pending``,
+       ``c_commit_deferred``, ``c_transfer_held``,
+       ``c_stage_write_while_pending``
+     - a commit request while a commit is pending, and staging writes held
+       until the copy
+     - hit
+   * - ``wv_cover_ctrl.c_error_response``, ``c_read_during_capture``,
+       ``c_write_to_spy_window``, ``c_counters_clear``
+     - PSLVERR, a spy read during a capture, a write to the spy window, a
+       counter clear
+     - hit
+   * - ``wv_cover_ctrl.c_realign``
+     - a realign written over APB
+     - hit
+   * - ``wv_cover_ctrl.c_spy_source_lane0`` to ``c_spy_source_lane7``,
+       ``c_spy_source_tx``
+     - a capture of each spy source completes
+     - lanes 0, 1, 3, 5 and 7 and the output lane hit. Lanes 2, 4 and 6
+       are missed, because ``top spy`` does not capture them.
+   * - ``wv_cover_ctrl.c_spy_longest_capture``, ``c_spy_rearm_while_busy``,
+       ``c_spy_read_after_capture``
+     - an eight-frame capture, a re-arm during a capture, a read of a
+       finished capture
+     - hit
+   * - ``wv_cover_counters.c_clear_lane_counts``,
+       ``c_clear_with_lane_event``, ``c_clear_with_frame_sent``
+     - a clear of counted events, and a clear in the cycle of a lane event or
+       of a sent frame
+     - hit
+   * - ``wv_cover_counters.c_clear_with_adoption``, ``c_clear_with_stretch``
+     - a clear in the cycle of an adoption or of a stretch
+     - hit
+   * - ``wv_cover_counters.c_lane_counter_saturated``,
+       ``c_adoptions_saturated``
+     - a lane counter and ADOPTIONS at their maximum
+     - hit
+   * - ``wv_cover_counters.c_stretches_saturated``
+     - STRETCHES at its maximum
+     - missed, because no test moves the read point 65,535 times
+   * - ``wv_cover_counters.c_frames_sent_saturated``
+     - FRAMES_SENT at its maximum
+     - missed, because 2^32 frames are out of reach of simulation
+   * - ``wv_cover_top.c_reset_during_input``, ``c_reset_during_output``,
+       ``c_reset_while_pending``
+     - reset asserted while lane words arrive, while a frame leaves and while
+       a commit is pending
+     - hit
+   * - ``wv_cover_top.c_reset_during_transfer``
+     - reset asserted during an APB transfer
+     - hit
+   * - ``wv_cover_top.c_input_first_cycle_after_reset``,
+       ``c_access_first_cycle_after_reset``
+     - lane words and an APB setup in the first cycle after reset
+     - hit

@@ -32,6 +32,7 @@ module tb;
 
   wv_test tests[$];
   wv_env  env;
+  longint test_max_cycles = 0;
 
   `include "wv_test_list.svh"
 
@@ -62,7 +63,8 @@ module tb;
   initial begin
     longint max_cycles;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
-    wait (dv_if.cycle >= max_cycles);
+    wait (dv_if.cycle >= ((test_max_cycles > max_cycles) ? test_max_cycles : max_cycles));
+    if (test_max_cycles > max_cycles) max_cycles = test_max_cycles;
     check(0, $sformatf("watchdog: test still running after %0d cycles", max_cycles));
     $display("checks %0d, errors %0d", check_count, error_count);
     $display("TEST FAILED");
@@ -85,6 +87,7 @@ module tb;
     if (chosen == null) begin
       check(0, $sformatf("no test named '%s'", test_name));
     end else begin
+      test_max_cycles = chosen.max_cycles;
       env.apb.park();
       fork
         env.run();
@@ -99,6 +102,8 @@ module tb;
     if (env.model.frames_checked > 0) begin
       $display("latency %0d to %0d cycles, frame period %0d to %0d cycles", env.model.latency_low,
                env.model.latency_high, env.model.period_low, env.model.period_high);
+      $display("latency from the last word delivered %0d to %0d cycles, %0d frames late",
+               env.model.delivered_low, env.model.delivered_high, env.model.late_frames);
     end
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED");

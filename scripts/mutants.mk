@@ -1,7 +1,7 @@
-# planted faults, each on its own copy of the RTL against the test of its row
+# planted test bugs of dv/mutants.tsv, each on its own copy of the RTL against its row test
 MUTANT_JOBS ?= 2
 
 .PHONY: mutants
 mutants:
 	+@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(BUILD_DIR)/mutants MUTANT_VECTOR_DIR=$(VECTOR_DIR) \
-	VERILATOR=$(VERILATOR) scripts/mutants_run.sh
+	scripts/mutants_run.sh $(MUTANT_ROWS)

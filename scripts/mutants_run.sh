@@ -5,227 +5,152 @@ cd "$(dirname "$0")/.."
 
 table=${MUTANT_TABLE:-dv/mutants.tsv}
 listed=${MUTANT_SURVIVORS:-dv/mutants_survivors.list}
-known_failures=${MUTANT_KNOWN_FAILURES:-dv/known_failures.list}
-work=${MUTANT_DIR:-build/mutants}
-jobs=${MUTANT_JOBS:-2}
-vector_dir=$(realpath -m "${MUTANT_VECTOR_DIR:-build/vectors}")
-verilator=${VERILATOR:-verilator}
-make_command=${MAKE_COMMAND:-make}
-error_pattern='ERROR|FAIL|%Error|Assertion failed'
+work=$(realpath -m "${MUTANT_DIR:-build/mutants}")
+vectors=$(realpath -m "${MUTANT_VECTOR_DIR:-build/vectors}")
 
-# id unit class file line old new bench test build simulator seed
-row_of() {
-  awk -F '\t' -v id="$1" '!/^#/ && $1 == id' "$table"
-}
+# a failed check of the bench or a checker, in either simulator; a compile error is none
+failed_check='^(ERROR|FATAL): |%(Error|Fatal): .*Assertion failed|TEST FAILED'
 
-run_key() {
-  echo "$1.$2.$3.$4.$5"
-}
+row() { awk -F '\t' -v id="$1" '!/^#/ && $1 == id' "$table"; }
 
-
-# one run of the test runner: folder, RTL folder, run, time-out, known failures
+# one run of the test runner on an RTL folder: folder, RTL folder, run, time-out
 run_test() {
-  local folder=$1 rtl_dir=$2 run=$3 timeout=$4 known=$5
-  mkdir -p "$folder"
-  rm -rf "$folder/build"
-
-  # the runs read vectors from their own build folder, so it links to the shared ones
-  mkdir -p "$folder/build"
-  ln -s "$vector_dir" "$folder/build/vectors"
-  echo "$run" >"$folder/tests.list"
-  "$make_command" --no-print-directory RTL_DIR="$rtl_dir" BUILD_DIR="$folder/build" \
-    TEST_LIST="$folder/tests.list" KNOWN_FAILURES="$known" \
-    TEST_TIMEOUT="$timeout" VECTOR_DIR="$vector_dir" test >"$folder/make.log" 2>&1
-  find "$folder/build/test" -name result 2>/dev/null | head -n 1
+  rm -rf "$1/build" && mkdir -p "$1/build" && ln -s "$vectors" "$1/build/vectors"
+  echo "$3" >"$1/tests.list"
+  : >"$1/known_failures.list"
+  make --no-print-directory -j 1 RTL_DIR="$2" BUILD_DIR="$1/build" TEST_LIST="$1/tests.list" \
+    KNOWN_FAILURES="$1/known_failures.list" TEST_TIMEOUT="$4" test >"$1/make.log" 2>&1
+  cat "$1"/build/test/*/*/*/*/result 2>/dev/null
 }
 
-# the unmutated RTL against one test, with its wall-clock time
+# the unchanged RTL against a row test, once for all its rows: seconds, or nothing if it fails
 baseline() {
-  local run=$1 folder start result
-  folder=$work/baseline/$(run_key $run)
-  start=$SECONDS
-  result=$(run_test "$folder" rtl "$run" "${TEST_TIMEOUT:-600}" "$known_failures")
-  echo $((SECONDS - start)) >"$folder/seconds"
-  if [[ -z $result ]]; then
-    echo "fail	no result" >"$folder/verdict"
-  elif grep -q '^PASS' "$result"; then
-    echo pass >"$folder/verdict"
-  elif grep -q '^KNOWN FAILURE' "$result"; then
-    echo "known	$(cat "$result")" >"$folder/verdict"
-  else
-    echo "fail	$(cat "$result")" >"$folder/verdict"
-  fi
+  local folder=$work/baseline/${1// /.}
+  mkdir -p "$folder"
+  (
+    flock 9
+    if [[ ! -f $folder/result ]]; then
+      start=$SECONDS
+      run_test "$folder" rtl "$1" "${TEST_TIMEOUT:-600}" >"$folder/run"
+      echo $((SECONDS - start)) >"$folder/seconds"
+      mv "$folder/run" "$folder/result"
+    fi
+  ) 9>"$folder.lock"
+  grep -q '^PASS' "$folder/result" && cat "$folder/seconds"
 }
 
-# one row: verdict, seconds and detail in its folder
+# one row on its own copy of the RTL; a kill needs a failed check, so a build error, a crash
+# or a wall-clock time-out is never one
 mutant() {
-  local id=$1 unit class file line old new bench test build simulator seed
-  local folder=$work/$id start verdict detail result log base_folder timeout text parameters
-  IFS=$'\t' read -r _ unit class file line old new bench test build simulator seed < <(row_of "$id")
-  start=$SECONDS
-  rm -rf "$folder"
-  mkdir -p "$folder"
-  base_folder=$work/baseline/$(run_key $bench $test $build $simulator $seed)
+  local id=$1 folder=$work/$1 unit class file line old new bench test build simulator seed
+  IFS=$'\t' read -r _ unit class file line old new bench test build simulator seed < <(row "$id")
+  local run="$bench $test $build $simulator $seed" seconds result parameters
+  rm -rf "$folder" && mkdir -p "$folder"
+  verdict() { printf '%s\t%s\n' "$1" "$2" >"$folder/verdict"; }
 
-  finish() {
-    printf '%s\t%d\t%s\n' "$1" $((SECONDS - start)) "$2" >"$folder/verdict"
-  }
-
-  # the fault, by exact text on its own line
-  text=$(sed -n "${line}p" "$file" 2>/dev/null)
-  if [[ $text != *"$old"* ]]; then
-    finish "line gone" "$file:$line no longer holds: $old"
+  if [[ "$(sed -n "${line}p" "$file")" != *"$old"* ]]; then
+    verdict "line gone" "$file:$line no longer holds its text"
     return
   fi
-  # a row waits while its test is a listed known failure, the unit's own tests not passing yet
-  case "$(cut -f 1 "$base_folder/verdict" 2>/dev/null)" in
-  pass) ;;
-  known)
-    finish waiting "$bench $test $build $simulator $seed is a known failure"
-    return
-    ;;
-  *)
-    finish "no baseline" "$bench $test $build $simulator $seed fails without the fault"
-    return
-    ;;
-  esac
   cp -r rtl "$folder/rtl"
   sed -i -e "s|^rtl/|$folder/rtl/|" "$folder"/rtl/*.f
-  LINE=$line OLD=$old NEW=$new awk '
-    FNR == ENVIRON["LINE"] {
-      at = index($0, ENVIRON["OLD"])
-      $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"]))
-    }
-    { print }' "$file" >"$folder/$file"
-
-  # the build check, as lint of the mutated RTL
+  LINE=$line OLD=$old NEW=$new awk 'FNR == ENVIRON["LINE"] { at = index($0, ENVIRON["OLD"])
+    $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) } 1' \
+    "$file" >"$folder/$file"
+  if cmp -s "$file" "$folder/$file"; then
+    verdict "no verdict" "the fault left $file as it was"
+    return
+  fi
   parameters=(-GEG_EN=1 -GSPY_EN=1)
   [[ $build == default ]] || parameters=(-GEG_EN=0 -GSPY_EN=0)
-  if ! "$verilator" --lint-only --top-module wv_top "${parameters[@]}" lint/verilator.vlt \
+  if ! verilator --lint-only --top-module wv_top "${parameters[@]}" lint/verilator.vlt \
     -f "$folder/rtl/wv_$build.f" >"$folder/lint.log" 2>&1; then
-    finish no-build "$(grep -m 1 '%Error' "$folder/lint.log" | cut -c 1-160)"
+    verdict no-build "see $folder/lint.log"
     return
   fi
 
-  # well past the clean run, so only a hang reaches it
-  timeout=${MUTANT_TIMEOUT:-$((60 + 10 * $(cat "$base_folder/seconds")))}
-  : >"$folder/no_known_failures.list"
-  result=$(run_test "$folder" "$folder/rtl" "$bench $test $build $simulator $seed" "$timeout" \
-    "$folder/no_known_failures.list")
-  if [[ -z $result ]]; then
-    finish "no verdict" "no result, see $folder/make.log"
+  seconds=$(baseline "$run")
+  if [[ -z $seconds ]]; then
+    verdict "no baseline" "$run fails on the unchanged RTL"
     return
   fi
-  log=$(dirname "$result")/log
-  detail=$(sed -n -e 's/; see .*)$/)/' -e 's/^[^(]*(\(.*\))$/\1/p' "$result" | cut -c 1-160)
-  case $(cat "$result") in
-  PASS*) verdict=survived ;;
-  *"build failed"*) verdict=no-build ;;
-  *"timed out"*) verdict=timeout ;;
-  *)
-    # a kill is a failed check, assertion or watchdog, never a crash of the tool alone
-    if grep -q -E "$error_pattern" "$log"; then
-      verdict=killed
+  result=$(run_test "$folder" "$folder/rtl" "$run" $((60 + 10 * seconds)))
+  case $result in
+  PASS*) verdict survived "$run passes" ;;
+  *"timed out"*) verdict timeout "$result" ;;
+  *"build failed"*) verdict no-build "$result" ;;
+  FAIL*)
+    if grep -q -E "$failed_check" "$folder"/build/test/*/*/*/*/log; then
+      verdict killed "$(grep -m 1 -E "$failed_check" "$folder"/build/test/*/*/*/*/log | cut -c 1-120)"
     else
-      verdict="no verdict"
+      verdict "no verdict" "$result"
     fi
     ;;
+  *) verdict "no verdict" "no result, see $folder/make.log" ;;
   esac
-  finish "$verdict" "$detail"
 }
 
-case ${1:-} in
---baseline)
-  shift
-  baseline "$*"
-  exit 0
-  ;;
---row)
+if [[ ${1:-} == --row ]]; then
   mutant "$2"
   exit 0
-  ;;
-esac
-
-if [[ ! -f $table ]]; then
-  echo "FAIL mutants: no table $table"
-  exit 1
 fi
-start=$SECONDS
+
 ids=("$@")
-if ((${#ids[@]} == 0)); then
-  mapfile -t ids < <(awk -F '\t' '!/^#/ && NF { print $1 }' "$table")
-fi
-for id in "${ids[@]}"; do
-  if [[ -z "$(row_of "$id")" ]]; then
-    echo "FAIL mutants: no row $id in $table"
-    exit 1
-  fi
-done
-
-# vectors first, so that parallel runs never write them
+((${#ids[@]})) || mapfile -t ids < <(awk -F '\t' '!/^#/ && NF { print $1 }' "$table")
+rm -rf "$work/baseline"
 mkdir -p "$work"
-if ! "$make_command" --no-print-directory VECTOR_DIR="$vector_dir" vectors >"$work/vectors.log" 2>&1; then
+if ! make --no-print-directory VECTOR_DIR="$vectors" vectors >"$work/vectors.log" 2>&1; then
   echo "FAIL mutants: test vectors (see $work/vectors.log)"
   exit 1
 fi
+start=$SECONDS
+printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-2}" -I {} "$0" --row {}
 
-for id in "${ids[@]}"; do
-  row_of "$id" | awk -F '\t' '{ print $8, $9, $10, $11, $12 }'
-done | sort -u | xargs -P "$jobs" -I {} "$0" --baseline {}
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I {} "$0" --row {}
-
-# survivors listed with a reason: id, then the reason
-declare -A reasons=()
-if [[ -f $listed ]]; then
-  while read -r id reason; do
-    [[ -z $id || $id == \#* ]] && continue
-    reasons[$id]=$reason
-  done <"$listed"
-fi
-
-killed=0
+# survivors: id, then waived and the reason, or equivalent, the module of the proof and the reason;
+# the proof of an equivalent row runs again here
 failed=0
-declare -A counts=()
-printf '%-4s %-14s %-9s %-40s %-11s %6s  %s\n' id unit class run verdict time detail
-for id in "${ids[@]}"; do
-  IFS=$'\t' read -r _ unit class _ _ _ _ bench test build simulator seed < <(row_of "$id")
-  verdict="no verdict"
-  seconds=0
-  detail="the run left no verdict"
-  if [[ -f $work/$id/verdict ]]; then
-    IFS=$'\t' read -r verdict seconds detail <"$work/$id/verdict"
-  fi
-  counts[$verdict]=$((${counts[$verdict]:-0} + 1))
-  case $verdict in
-  killed)
-    killed=$((killed + 1))
-    ;;
-  waiting) ;;
-  survived | timeout)
-    if [[ -n ${reasons[$id]:-} ]]; then
-      detail="listed: ${reasons[$id]}"
-    else
-      failed=$((failed + 1))
-    fi
-    ;;
-  *)
+waived=0
+declare -A kind=()
+while read -r id how reason; do
+  kind[$id]=$how
+  [[ $how == waived ]] && waived=$((waived + 1))
+  if [[ -z "$(row "$id")" ]]; then
+    echo "FAIL mutants: row $id of $listed is not in $table"
     failed=$((failed + 1))
-    ;;
-  esac
-  printf '%-4s %-14s %-9s %-40s %-11s %5ss  %s\n' "$id" "$unit" "$class" \
-    "$bench $test $build $simulator $seed" "$verdict" "$seconds" "$detail"
-done
+  elif [[ $how != equivalent && $how != waived ]] || [[ -z $reason ]]; then
+    echo "FAIL mutants: row $id of $listed needs 'equivalent' or 'waived' and a reason"
+    failed=$((failed + 1))
+  elif [[ $how == equivalent ]] &&
+    ! scripts/mutants_eqy.sh "$id" "${reason%% *}" </dev/null >"$work/eqy-$id.log" 2>&1; then
+    echo "FAIL mutants: row $id is listed as equivalent, but its proof did not pass (see $work/eqy-$id.log)"
+    failed=$((failed + 1))
+  fi
+done < <(grep -v -E '^#|^$' "$listed")
 
-# more than two listed survivors is a known issue of the release, reported but not failed here
-if ((${#reasons[@]} > 2)); then
-  echo "NOTE mutants: $listed lists ${#reasons[@]} survivors, sign-off allows at most 2"
-fi
-summary="$killed of ${#ids[@]} killed in $((SECONDS - start)) s"
-for verdict in waiting survived timeout no-build "line gone" "no baseline" "no verdict"; do
-  ((${counts[$verdict]:-0} > 0)) && summary+=", $verdict ${counts[$verdict]}"
+declare -A counts=()
+for id in "${ids[@]}"; do
+  detail=
+  IFS=$'\t' read -r verdict detail <"$work/$id/verdict" 2>/dev/null || verdict="no verdict"
+  counts[$verdict]=$((${counts[$verdict]:-0} + 1))
+  case $verdict,${kind[$id]:-} in
+  killed,) ;;
+  killed,*) echo "FAIL mutants: row $id is killed, so it must leave $listed" && failed=$((failed + 1)) ;;
+  survived,?* | timeout,?*) detail="listed as ${kind[$id]}" ;;
+  *) failed=$((failed + 1)) ;;
+  esac
+  printf '%-4s %-11s %s\n' "$id" "$verdict" "${detail:-}"
 done
-if ((failed > 0)); then
-  echo "FAIL mutants: $summary, $failed not killed and not listed"
+if ((waived > 2)); then
+  echo "FAIL mutants: $waived survivors waived in $listed, at most 2 may be"
+  failed=$((failed + 1))
+fi
+
+summary="${#ids[@]} rows in $((SECONDS - start)) s, $waived listed as waived and $((${#kind[@]} - waived)) as equivalent:"
+for verdict in killed survived timeout no-build "line gone" "no baseline" "no verdict"; do
+  ((${counts[$verdict]:-0})) && summary+=" $verdict ${counts[$verdict]},"
+done
+if ((failed)); then
+  echo "FAIL mutants: ${summary%,}"
   exit 1
 fi
-echo "PASS mutants: $summary"
+echo "PASS mutants: ${summary%,}"

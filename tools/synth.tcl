@@ -7,6 +7,8 @@ array set arg {
   exclude {}
   dont_use {}
   macro_libs {}
+  stages {}
+  reference {}
 }
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -68,7 +70,17 @@ foreach define $arg(defines) {
 }
 read_rtl {*}$options {*}$sources
 read_sdc $arg(sdc)
-synthesize
+
+# reference and stages for the equivalence check
+set synth_options {}
+if {$arg(reference) ne ""} {
+  file mkdir [file dirname $arg(reference)]
+  write_reference -findings $arg(reference).findings $arg(reference)
+}
+if {$arg(stages) ne ""} {
+  lappend synth_options -stages $arg(stages)
+}
+synthesize {*}$synth_options
 
 # reports
 file mkdir $arg(out)

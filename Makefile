@@ -67,6 +67,8 @@ $(ELAB_RUNS): elab-%:
 TEST_INPUTS :=
 include $(wildcard dv/*/*.mk)
 include scripts/mutants.mk
+include syn/pnr.mk
+include syn/signoff.mk
 
 TEST_LIST := dv/tests.list
 KNOWN_FAILURES := dv/known_failures.list

@@ -31,7 +31,7 @@ names are those of ``dv/tests.list``, given as bench and test.
      - The merge closes in one cycle. Only the compares among new slots may
        move a stage earlier.
      - sorter ``full``, ``consecutive``, ``ties``, ``random``, top ``top8``,
-       the sorter checker, and the small-size sorter proof (not yet written)
+       the sorter checker, and the small-size sorter proof
    * - DR-3
      - An output CRC that folds one word per cycle covers only words 0 to 7
        when word 8 leaves.
@@ -67,7 +67,7 @@ names are those of ``dv/tests.list``, given as bench and test.
        checked on the read side. A stale or missing entry fails the lane and
        counts as a slip.
      - top ``align_gaps``, rx ``valid_drop``, ``gap``, ``dead_lane``, the
-       receiver checker, and the FIFO proof (not yet written)
+       receiver checker, and the FIFO proof
    * - DR-7
      - Start-up waits for all lanes and hangs when one is a tick ahead, a
        jump of every lane loses a frame, and a jump of seven lanes zeroes

@@ -143,8 +143,10 @@ That tick compare is registered one cycle ahead, from the tick number held
 since word 3. A break clears the run length.
 
 The word-0 tracker keeps the FIFO position and the age of the newest word 0
-that arrived in order. A word 0 that arrives inside a frame is a break and is
-not taken, so a word index corrupted to 0 never becomes a read position.
+that arrived in order. A flag set by a word 15 or a break, and cleared by any
+other word, tells whether a word 0 is in order. A word 0 that follows an
+in-order word 0 to 14 is a break and is not taken, so a word index corrupted to
+0 never becomes a read position, while the word 0 after it is taken.
 
 Deskew FIFO
 ~~~~~~~~~~~

@@ -471,7 +471,7 @@ module wv_aligner
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_sync_s2 <= '0;
-    end else if (!run_s2 || (last_row_s2 && stop_s2)) begin
+    end else if (!run_s2 || (last_row_s2 && stop_s2) || (realign_s2 && !read_s2)) begin
       in_sync_s2 <= '0;
     end else if (last_row_s2) begin
       in_sync_s2 <= in_sync_s2 & ~slip_s2 & ctrl_rx_lane_en;

@@ -66,6 +66,7 @@ module wv_lane_rx
   logic                        crc_match_s1;
 
   logic                        in_frame_s1;
+  logic                        zero_allowed_s1;
   logic       [     ROW_W-1:0] expect_s1;
   logic                        in_order_s1;
   logic                        frame_end_s1;
@@ -161,7 +162,17 @@ module wv_lane_rx
   end
 
   // breaks of the word order, bad frames included
-  assign order_ok_s1 = in_frame_s1 ? (index_s1 == expect_s1) : (index_s1 == '0);
+  // A word 0 is in order after a word 15, a break or reset, which includes a word 0 that was
+  // itself a break, so in_frame_s1 alone cannot tell.
+  assign order_ok_s1 = (index_s1 == '0) ? zero_allowed_s1 : in_order_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_allowed_s1 <= 1'b1;
+    end else if (valid_s1) begin
+      zero_allowed_s1 <= !order_ok_s1 || (index_s1 == LAST_ROW);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,7 +223,7 @@ module wv_lane_rx
   assign lane_align_run_full_s2 = run_s2 == RUN_FULL;
 
   // newest word 0 in order, so an index corrupted to 0 is never a read position
-  assign zero_s1 = valid_s1 && (index_s1 == '0) && !in_frame_s1;
+  assign zero_s1 = valid_s1 && (index_s1 == '0) && zero_allowed_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -227,6 +227,7 @@ package wv_rx_tb_pkg;
     longint base_seq[NUM_LANES];
     longint next_seq[NUM_LANES];
     int parse_count[NUM_LANES];
+    bit zero_allowed[NUM_LANES];
     longint parse_w0_seq[NUM_LANES];
     lane_word_t parse_words[NUM_LANES][WORDS_PER_FRAME];
     frame_seen_t completed[NUM_LANES][$];
@@ -338,6 +339,7 @@ package wv_rx_tb_pkg;
         base_seq[k] = 0;
         next_seq[k] = 0;
         parse_count[k] = 0;
+        zero_allowed[k] = 1'b1;
         delay[k] = 0;
         en_eff[k] = 1'b0;
         crc_run[k] = '0;
@@ -912,8 +914,10 @@ package wv_rx_tb_pkg;
       crc_run[lane] = crc_next;
       sideband_history[lane] = {sideband_history[lane][23:0], word.sideband};
 
-      in_order = (index == 0 && parse_count[lane] == 0)
-          || (parse_count[lane] > 0 && index == parse_count[lane]);
+      // a word 0 is in order after a word 15, a break or reset
+      in_order = (index == 0 && zero_allowed[lane])
+          || (index != 0 && parse_count[lane] > 0 && index == parse_count[lane]);
+      zero_allowed[lane] = !in_order || index == WORDS_PER_FRAME - 1;
       item.cycle = now;
       item.word  = word;
       item.in_order = in_order;

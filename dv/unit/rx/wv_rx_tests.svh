@@ -997,6 +997,137 @@ task automatic test_flicker();
   expect_delay(lane, 1);
 endtask
 
+// a word 15 whose index reads 0 in the skipped tick is a break, so the word 0 after it is in order
+// and every lane that stays in sync moves to it at the skip
+task automatic test_skip_zero_index();
+  int distances[3] = '{1, 4, 8};
+  foreach (distances[i]) begin
+    int skews[NUM_LANES];
+    int distance = distances[i];
+    int lane = $urandom_range(NUM_LANES - 1, 0);
+    int other = (lane + 1 + $urandom_range(NUM_LANES - 2, 0)) % NUM_LANES;
+    logic [TICK_W-1:0] first_tick = random_tick();
+    logic [TICK_W-1:0] skipped;
+    int frame;
+    int crc_before;
+    int slips_before;
+    longint limit;
+    frame_mods_t mods;
+
+    one_latest(skews, lane, distance);
+    start_lanes(skews, first_tick);
+    apply_reset($urandom_range(6, 2));
+    wait_run();
+    run_ticks(3);
+
+    // the read-point lane dies in the next tick, so the third decision after it skips
+    skipped = model.tick_final + TICK_W'(4);
+    frame = int'(skipped - first_tick);
+    if (tx[other].frame_index >= frame) fail("the frame of the skipped tick was already sent");
+    mods = no_mods();
+    mods.index_word = WORDS_PER_FRAME - 1;
+    mods.index_value = '0;
+    set_mods(other, frame, mods);
+    mods = no_mods();
+    mods.crc_flip = 1'b1;
+    set_mods(other, frame + 1, mods);
+    crc_before = model.n_crc;
+    slips_before = model.n_slip;
+    tx[lane].dead = 1'b1;
+
+    limit = cycle + 16 * 8;
+    while (!model.skip_next && cycle < limit) step();
+    if (!model.skip_next || model.next_tick != skipped + TICK_W'(1))
+      fail($sformatf("model did not skip tick %0d", skipped));
+    run_to_row0();
+    if (!model.insync_start[other]) fail($sformatf("model took lane %0d out of sync", other));
+    run_ticks(4);
+    if (model.n_crc != crc_before + 1)
+      fail($sformatf("model counted %0d CRC errors, wanted 1", model.n_crc - crc_before));
+    if (model.n_slip != slips_before + 1)
+      fail($sformatf("model slipped %0d times, wanted once", model.n_slip - slips_before));
+    expect_delay(other, 1 + skews[(lane + 1) % NUM_LANES] - skews[other]);
+    tx[lane].dead = 1'b0;
+  end
+endtask
+
+// a lane at the read point's phase misses a frame and is ready two decisions later, when its word
+// 15 reads 0, and it joins on the word 0 that follows that break
+task automatic test_join_zero_index();
+  int skews[NUM_LANES];
+  int lane = $urandom_range(NUM_LANES - 1, 0);
+  int frame;
+  int failures;
+  int rejoins;
+  frame_mods_t mods;
+  foreach (skews[k]) skews[k] = 4;
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(3);
+  frame = future_frame();
+  mods = no_mods();
+  mods.drop_from = 0;
+  set_mods(lane, frame, mods);
+  mods = no_mods();
+  mods.index_word = WORDS_PER_FRAME - 1;
+  mods.index_value = '0;
+  set_mods(lane, frame + 2, mods);
+  failures = model.n_lane_fail;
+  rejoins = model.n_rejoin;
+  run_ticks(12);
+  if (model.n_rejoin != rejoins + 1)
+    fail($sformatf("model joined lane %0d %0d times, wanted once", lane, model.n_rejoin - rejoins));
+  if (model.n_lane_fail != failures + 3)
+    fail($sformatf("model failed %0d lane ticks, wanted 3", model.n_lane_fail - failures));
+  expect_delay(lane, 1);
+endtask
+
+// a realign in a random cycle of the gap after row 15, once the decision has moved the read point
+task automatic realign_in_gap(string move);
+  longint at = $urandom_range(int'(model.r_next - 1), int'(model.r_cur + FRAME_CYCLES));
+  run_until(at);
+  realign_request = 1'b1;
+  step();
+  if (model.pending_realign || model.idle_at != at + 1)
+    fail($sformatf("model did not take the realign in cycle %0d as one in the %s gap", at, move));
+  wait_idle();
+endtask
+
+// a realign between two ticks, in the gap of a skip and then of a stretch, goes to idle and clears
+// the in-sync mask in the next cycle
+task automatic test_realign_gap();
+  repeat (3) begin
+    int skews[NUM_LANES];
+    int lane = $urandom_range(NUM_LANES - 1, 0);
+    int distance = $urandom_range(8, 2);
+    int starts;
+    longint limit;
+    one_latest(skews, lane, distance);
+    begin_lanes(skews);
+    wait_run();
+    run_ticks(3);
+
+    tx[lane].dead = 1'b1;
+    limit = cycle + 16 * 8;
+    while (!model.skip_next && cycle < limit) step();
+    if (!model.skip_next) fail("model did not decide a skip");
+    realign_in_gap("skip");
+    starts = model.n_starts;
+    wait_run();
+    run_ticks(2);
+
+    tx[lane].dead = 1'b0;
+    limit = cycle + 16 * 30;
+    while (!model.stretched_next && cycle < limit) step();
+    if (!model.stretched_next) fail("model did not decide a stretch");
+    realign_in_gap("stretch");
+    wait_run();
+    run_ticks(4);
+    expect_at_least("start-up", model.n_starts - starts, 2);
+    expect_delay(lane, 1);
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "static_skew": test_static_skew();
@@ -1033,6 +1164,9 @@ task automatic run_test(string name);
     "index_good_crc": test_index_good_crc();
     "skip_dead_lane": test_skip_dead_lane();
     "flicker": test_flicker();
+    "skip_zero_index": test_skip_zero_index();
+    "join_zero_index": test_join_zero_index();
+    "realign_gap": test_realign_gap();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

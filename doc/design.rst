@@ -345,13 +345,10 @@ The copy clears the pending bit, increments the 8-bit epoch, which wraps, and
 sets the configured bit. Both are reset. A commit request in the copy cycle
 sets the pending bit again.
 
-``solver_ctrl_copy_next`` is high in the cycle before the copy. In run it is
-high when a commit is pending or requested in this cycle and row 14 is in the
-coefficient stage. Out of run it is high in the request cycle itself, because
-the copy follows at the end of the next cycle. Control sets its registered
-``pready`` when it sees the signal, so a held write lands in the copy cycle
-itself. The prediction is exact while the aligner state holds for the two
-cycles.
+``solver_ctrl_copy`` is high in the copy cycle. Control completes a held
+write on it, so the write lands in the copy cycle itself. The copy cannot be
+predicted a cycle ahead out of run, because the aligner can enter run in the
+cycle after a request and so move the copy to row 15 of the first tick.
 
 The epoch and configured bit of the set in use are taken when row 0 of a tick
 passes the coefficient stage. They complete the tick record when the receiver
@@ -444,8 +441,7 @@ Solver checks
 The bound checker of the solver asserts that every commit request gives one
 copy, that a copy is made only with row 15 at the coefficient stage or out of
 run with no row there, and that a pending commit is applied before a 16th row
-passes the coefficient stage. It asserts that ``solver_ctrl_copy_next`` is high
-exactly in the cycle before each copy while the aligner state holds, that the
+passes the coefficient stage. It asserts that the
 epoch steps by one per copy, that the exit delay is 15 cycles for every row,
 that every row leaves with the epoch of the set it read, and that failing
 lanes and unconfigured ticks show zero towers.
@@ -667,7 +663,9 @@ Transfer timing
 
 Every transfer is decoded in its setup cycle. ``pready``, ``pslverr`` and the
 read data are registered at the end of that cycle, so a transfer completes in
-its first access cycle unless it must wait for a commit.
+its first access cycle unless it must wait for a commit. For a write that can
+wait, ``pready`` is formed in the access cycle from the registered decode and
+the commit state of that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -698,15 +696,13 @@ of the first.
 Waits for a commit
 ~~~~~~~~~~~~~~~~~~
 
-A staging write, or a ``CTRL`` write with ``COMMIT`` set, waits when a commit
-is pending in its setup cycle. It does not wait when
-``solver_ctrl_copy_next`` is high in the setup cycle, because its access cycle
-is then the copy cycle, nor when the setup cycle is itself the copy cycle
-(``solver_ctrl_copy_next`` was high in the cycle before). A waiting transfer
-gets ``pready`` in the cycle after ``solver_ctrl_copy_next`` and completes in
-the copy cycle. If the pending bit falls without ``solver_ctrl_copy_next``,
-the transfer completes in the cycle after. Reads, including staging reads, and
-all other writes never wait.
+A staging write, or a ``CTRL`` write with ``COMMIT`` set, is marked in its
+setup cycle. In each of its access cycles it gets ``pready`` when no commit is
+pending (``STATUS.COMMIT_PENDING`` clear) or when the cycle is the copy cycle
+(``solver_ctrl_copy`` high), so it waits exactly while a commit is pending
+before the copy cycle and completes in the copy cycle. The path from the
+solver's pending bit and the receiver's row registers to ``pready`` is a few
+gates long. Reads, including staging reads, and all other writes never wait.
 
 A commit request that completes in the copy cycle finds the pending bit still
 set, and the solver must not receive a request then. Control registers the
@@ -714,8 +710,9 @@ request and pulses ``ctrl_solver_commit`` in the next cycle, when the pending
 bit has fallen. ``STATUS.COMMIT_PENDING`` is the OR of the pending bit of the
 solver and this one-cycle deferral, so software sees the commit pending from
 the cycle after its transfer. A staging write whose setup falls in the deferral
-cycle waits like any other. Out of run a request never completes while a
-commit is pending, so it is never deferred.
+cycle is handled like any other. Commit requests sent back to back can be
+deferred one after another, out of run as well, each completing in the copy
+cycle of the one before.
 
 Address decode
 ~~~~~~~~~~~~~~
@@ -811,6 +808,9 @@ Control checks
    * - ``a_write_waits_only_for_commit``
      - a write with no commit pending or requested completes in its first
        access cycle
+   * - ``a_wait_only_before_copy``
+     - a transfer waits only while a commit is pending and the cycle is not
+       the copy cycle
    * - ``a_wait_bounded``
      - no transfer waits 64 cycles
    * - ``a_error_reads_zero``
@@ -820,6 +820,9 @@ Control checks
    * - ``a_stage_write_in_access``, ``a_stage_write_pending_in_copy``
      - a staging write only in a completing write, and while a commit is
        pending only in the copy cycle
+   * - ``a_commit_request_pending_in_copy``
+     - a commit request completes while a commit is pending only in the copy
+       cycle
    * - ``a_spy_read_idle``
      - no spy RAM read while a capture runs
    * - ``a_*_no_wrap``, ``a_*_step``, ``a_*_clear``

@@ -20,7 +20,10 @@ Clock and ports
 The block runs on one clock, ``clk``, nominally 425 MHz. A tick is 16 cycles.
 All inputs are sampled and all outputs are driven on the rising edge of
 ``clk``. Every output is driven from registers, with no combinational path
-from an input.
+from an input. Two outputs pass a few gates after their registers: ``prdata``
+of a spy read selects a slice of the RAM output register, and ``pready`` of a
+write that can wait for a commit combines the decode with the commit state of
+the access cycle.
 
 .. list-table::
    :header-rows: 1

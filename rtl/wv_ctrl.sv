@@ -30,7 +30,7 @@ module wv_ctrl
     output logic                             ctrl_solver_commit,
     input  logic         [   APB_DATA_W-1:0] solver_ctrl_stage_rdata,
     input  logic                             solver_ctrl_pending,
-    input  logic                             solver_ctrl_copy_next,
+    input  logic                             solver_ctrl_copy,
     input  logic         [      EPOCH_W-1:0] solver_ctrl_epoch,
     input  logic                             solver_ctrl_configured,
     output thresholds_t                      ctrl_cand_thresholds,
@@ -74,10 +74,12 @@ module wv_ctrl
   logic                                                      apb_read_only_s0;
   write_select_t                                             apb_select_s0;
   logic                                                      apb_error_s0;
-  logic                                                      apb_hold_s0;
+  logic                                                      apb_commit_wait_s0;
   logic          [    APB_DATA_W-1:0]                        apb_rdata_s0;
 
   logic                                                      apb_accepted_s1;
+  logic                                                      apb_ready_s1;
+  logic                                                      apb_commit_wait_s1;
   write_select_t                                             apb_write_select_s1;
   logic          [    APB_DATA_W-1:0]                        apb_rdata_s1;
   logic                                                      apb_spy_read_s1;
@@ -90,7 +92,6 @@ module wv_ctrl
   logic                                                      apb_counters_clear;
   logic                                                      commit_defer_s1;
   logic                                                      commit_pending;
-  logic                                                      solver_copy_s1;
 
   logic          [     NUM_LANES-1:0][3:0][LANE_COUNT_W-1:0] counters_apb_lane;
   logic          [ FRAME_COUNT_W-1:0]                        counters_apb_frames_sent;
@@ -171,10 +172,8 @@ module wv_ctrl
   assign commit_pending = solver_ctrl_pending || commit_defer_s1;
 
   // staging writes and commit requests wait for the copy while a commit is pending
-  assign apb_hold_s0 = pwrite && !apb_error_s0 &&
-      (apb_staging_s0 || (apb_select_s0.ctrl && pwdata[CTRL_COMMIT])) &&
-      !solver_ctrl_copy_next &&
-      ((solver_ctrl_pending && !solver_copy_s1) || commit_defer_s1);
+  assign apb_commit_wait_s0 = pwrite && !apb_error_s0 &&
+      (apb_staging_s0 || (apb_select_s0.ctrl && pwdata[CTRL_COMMIT]));
 
   // transfer handshake
   // An access cycle whose setup was not seen, because it fell in reset, is taken as the setup.
@@ -183,21 +182,27 @@ module wv_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_accepted_s1 <= 1'b0;
-      pready          <= 1'b0;
-      pslverr         <= 1'b0;
+      apb_accepted_s1    <= 1'b0;
+      apb_ready_s1       <= 1'b0;
+      apb_commit_wait_s1 <= 1'b0;
+      pslverr            <= 1'b0;
     end else if (apb_accept_s0) begin
-      apb_accepted_s1 <= 1'b1;
-      pready          <= !apb_hold_s0;
-      pslverr         <= apb_error_s0;
+      apb_accepted_s1    <= 1'b1;
+      apb_ready_s1       <= !apb_commit_wait_s0;
+      apb_commit_wait_s1 <= apb_commit_wait_s0;
+      pslverr            <= apb_error_s0;
     end else if (!psel || apb_write_fire) begin
-      apb_accepted_s1 <= 1'b0;
-      pready          <= 1'b0;
-      pslverr         <= 1'b0;
-    end else if (!pready) begin
-      pready <= solver_ctrl_copy_next || !commit_pending;
+      apb_accepted_s1    <= 1'b0;
+      apb_ready_s1       <= 1'b0;
+      apb_commit_wait_s1 <= 1'b0;
+      pslverr            <= 1'b0;
     end
   end
+
+  // A write that can wait for a commit takes pready from the copy of its own cycle, not from a
+  // registered prediction, because the aligner can enter run in that cycle and move the copy to row
+  // 15. The path starts at solver and receiver registers.
+  assign pready = apb_ready_s1 || (apb_commit_wait_s1 && (!commit_pending || solver_ctrl_copy));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,10 +256,8 @@ module wv_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_defer_s1 <= 1'b0;
-      solver_copy_s1  <= 1'b0;
     end else begin
       commit_defer_s1 <= apb_commit_request && solver_ctrl_pending;
-      solver_copy_s1  <= solver_ctrl_copy_next;
     end
   end
 

@@ -41,7 +41,7 @@ module wv_top
   tower_row_t                       hold_engine_row;
   tick_rec_t                        hold_engine_rec;
   logic                             solver_ctrl_pending;
-  logic                             solver_ctrl_copy_next;
+  logic                             solver_ctrl_copy;
   logic         [      EPOCH_W-1:0] solver_ctrl_epoch;
   logic                             solver_ctrl_configured;
   logic         [   APB_DATA_W-1:0] solver_ctrl_stage_rdata;
@@ -127,7 +127,7 @@ module wv_top
       .ctrl_solver_commit          (ctrl_solver_commit),
       .solver_ctrl_stage_rdata     (solver_ctrl_stage_rdata),
       .solver_ctrl_pending         (solver_ctrl_pending),
-      .solver_ctrl_copy_next       (solver_ctrl_copy_next),
+      .solver_ctrl_copy            (solver_ctrl_copy),
       .solver_ctrl_epoch           (solver_ctrl_epoch),
       .solver_ctrl_configured      (solver_ctrl_configured),
       .hold_engine_row             (hold_engine_row),
@@ -249,7 +249,7 @@ module wv_top
       .ctrl_solver_commit          (ctrl_solver_commit),
       .solver_ctrl_stage_rdata     (solver_ctrl_stage_rdata),
       .solver_ctrl_pending         (solver_ctrl_pending),
-      .solver_ctrl_copy_next       (solver_ctrl_copy_next),
+      .solver_ctrl_copy            (solver_ctrl_copy),
       .solver_ctrl_epoch           (solver_ctrl_epoch),
       .solver_ctrl_configured      (solver_ctrl_configured),
       .ctrl_cand_thresholds        (ctrl_cand_thresholds),

@@ -16,7 +16,7 @@ module wv_tower_solver
     input  logic                             ctrl_solver_commit,
     output logic         [   APB_DATA_W-1:0] solver_ctrl_stage_rdata,
     output logic                             solver_ctrl_pending,
-    output logic                             solver_ctrl_copy_next,
+    output logic                             solver_ctrl_copy,
     output logic         [      EPOCH_W-1:0] solver_ctrl_epoch,
     output logic                             solver_ctrl_configured,
     output tower_row_t                       hold_engine_row,
@@ -32,8 +32,6 @@ module wv_tower_solver
   logic                                     coef_valid_s0;
   logic      [   ROW_W-1:0]                 coef_row_s0;
   logic                                     coef_last_row_s0;
-  logic                                     coef_next_last_row_s0;
-  logic                                     copy_next_row_s0;
 
   logic                                     pending_q;
   logic                                     commit_copy;
@@ -70,7 +68,6 @@ module wv_tower_solver
   assign coef_valid_s0 = rx_solver_row.valid;
   assign coef_row_s0 = rx_solver_row.row;
   assign coef_last_row_s0 = coef_valid_s0 && (coef_row_s0 == LAST_ROW);
-  assign coef_next_last_row_s0 = coef_valid_s0 && (coef_row_s0 == LAST_ROW - 1'b1);
 
   // In run the copy waits for row 15. Out of run it is made at once, but a row still at the
   // coefficient stage holds it back, so a tick never mixes two sets.
@@ -107,14 +104,9 @@ module wv_tower_solver
   end
 
   assign solver_ctrl_pending = pending_q;
+  assign solver_ctrl_copy = commit_copy;
   assign solver_ctrl_epoch = epoch_q;
   assign solver_ctrl_configured = configured_q;
-
-  // the request itself counts, so out of run the signal is high in the request cycle
-  assign copy_next_row_s0 = coef_next_last_row_s0
-      || (rx_solver_state != ALIGN_RUN && (!coef_valid_s0 || coef_last_row_s0));
-  assign solver_ctrl_copy_next = ((pending_q && !commit_copy) || ctrl_solver_commit)
-      && copy_next_row_s0;
 
   // staging access
   assign {stage_write_col, stage_write_row} = ctrl_solver_stage_tower;

@@ -10,7 +10,6 @@ module wv_cover_ctrl
     input logic pslverr,
     input logic apb_spy_s0,
     input logic apb_error_s0,
-    input logic apb_hold_s0,
     input logic apb_commit_request,
     input logic apb_counters_clear,
     input logic commit_defer_s1,
@@ -37,7 +36,7 @@ module wv_cover_ctrl
   cover property (@(posedge clk) disable iff (!rst_n) commit_defer_s1);
 
   c_transfer_held :
-  cover property (@(posedge clk) disable iff (!rst_n) apb_setup && apb_hold_s0);
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready);
 
   c_stage_write_while_pending :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -122,7 +121,6 @@ bind wv_ctrl wv_cover_ctrl u_cover (
     .pslverr                (pslverr),
     .apb_spy_s0             (apb_spy_s0),
     .apb_error_s0           (apb_error_s0),
-    .apb_hold_s0            (apb_hold_s0),
     .apb_commit_request     (apb_commit_request),
     .apb_counters_clear     (apb_counters_clear),
     .commit_defer_s1        (commit_defer_s1),

@@ -11,12 +11,14 @@ module wv_ctrl_checker
     input logic [    APB_DATA_W-1:0]                        prdata,
     input logic                                             pready,
     input logic                                             pslverr,
+    input logic                                             apb_accepted_s1,
     input logic                                             solver_ctrl_pending,
-    input logic                                             solver_ctrl_copy_next,
+    input logic                                             solver_ctrl_copy,
     input logic                                             ctrl_solver_commit,
     input logic                                             ctrl_solver_stage_write,
     input logic                                             ctrl_spy_read,
     input logic                                             spy_ctrl_busy,
+    input logic                                             apb_commit_request,
     input logic                                             apb_counters_clear,
     input logic [     NUM_LANES-1:0][3:0][LANE_COUNT_W-1:0] counters_apb_lane,
     input logic [ FRAME_COUNT_W-1:0]                        counters_apb_frames_sent,
@@ -61,6 +63,10 @@ module wv_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_setup && pwrite && !solver_ctrl_pending && !ctrl_solver_commit |=> pready);
 
+  a_wait_only_before_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_accepted_s1 && psel && penable && !pready |-> solver_ctrl_pending && !solver_ctrl_copy);
+
   a_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) apb_wait_cycles != MAX_WAIT);
 
@@ -78,9 +84,11 @@ module wv_ctrl_checker
 
   a_stage_write_pending_in_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_solver_stage_write && solver_ctrl_pending |-> $past(
-      solver_ctrl_copy_next
-  ));
+      ctrl_solver_stage_write && solver_ctrl_pending |-> solver_ctrl_copy);
+
+  a_commit_request_pending_in_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_commit_request && solver_ctrl_pending |-> solver_ctrl_copy);
 
   // spy
   a_spy_read_idle :
@@ -152,12 +160,14 @@ bind wv_ctrl wv_ctrl_checker u_ctrl_checker (
     .prdata                  (prdata),
     .pready                  (pready),
     .pslverr                 (pslverr),
+    .apb_accepted_s1         (apb_accepted_s1),
     .solver_ctrl_pending     (solver_ctrl_pending),
-    .solver_ctrl_copy_next   (solver_ctrl_copy_next),
+    .solver_ctrl_copy        (solver_ctrl_copy),
     .ctrl_solver_commit      (ctrl_solver_commit),
     .ctrl_solver_stage_write (ctrl_solver_stage_write),
     .ctrl_spy_read           (ctrl_spy_read),
     .spy_ctrl_busy           (spy_ctrl_busy),
+    .apb_commit_request      (apb_commit_request),
     .apb_counters_clear      (apb_counters_clear),
     .counters_apb_lane       (counters_apb_lane),
     .counters_apb_frames_sent(counters_apb_frames_sent),

@@ -12,7 +12,7 @@ module wv_tower_solver_checker
     input logic                       ctrl_solver_commit,
     input logic                       commit_copy,
     input logic                       solver_ctrl_pending,
-    input logic                       solver_ctrl_copy_next,
+    input logic                       solver_ctrl_copy,
     input logic         [EPOCH_W-1:0] solver_ctrl_epoch,
     input logic                       solver_ctrl_configured,
     input tower_row_t                 hold_engine_row,
@@ -100,19 +100,6 @@ module wv_tower_solver_checker
   a_pending_within_tick :
   assert property (@(posedge clk) disable iff (!rst_n) rows_while_pending <= {1'b0, LAST_ROW});
 
-  // exact while the aligner state holds
-  a_copy_next_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) solver_ctrl_copy_next ##1 $stable(
-      rx_solver_state
-  ) |-> commit_copy);
-
-  a_copy_next_given :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_copy && $stable(
-      rx_solver_state
-  ) |-> $past(
-      solver_ctrl_copy_next
-  ));
-
   // epoch and configured
   a_epoch_steps :
   assert property (@(posedge clk) disable iff (!rst_n) commit_copy |=> solver_ctrl_epoch == $past(
@@ -165,7 +152,7 @@ module wv_tower_solver_checker
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         solver_ctrl_pending,
-        solver_ctrl_copy_next,
+        solver_ctrl_copy,
         solver_ctrl_epoch,
         solver_ctrl_configured,
         hold_engine_row.valid,
@@ -185,7 +172,7 @@ bind wv_tower_solver wv_tower_solver_checker u_tower_solver_checker (
     .ctrl_solver_commit    (ctrl_solver_commit),
     .commit_copy           (commit_copy),
     .solver_ctrl_pending   (solver_ctrl_pending),
-    .solver_ctrl_copy_next (solver_ctrl_copy_next),
+    .solver_ctrl_copy      (solver_ctrl_copy),
     .solver_ctrl_epoch     (solver_ctrl_epoch),
     .solver_ctrl_configured(solver_ctrl_configured),
     .hold_engine_row       (hold_engine_row),

@@ -57,7 +57,7 @@ module tb;
   logic                             ctrl_solver_commit;
   logic         [   APB_DATA_W-1:0] solver_ctrl_stage_rdata;
   logic                             solver_ctrl_pending;
-  logic                             solver_ctrl_copy_next;
+  logic                             solver_ctrl_copy;
   logic         [      EPOCH_W-1:0] solver_ctrl_epoch;
   logic                             solver_ctrl_configured;
   tower_row_t                       hold_engine_row;
@@ -79,7 +79,7 @@ module tb;
       .ctrl_solver_commit          (ctrl_solver_commit),
       .solver_ctrl_stage_rdata     (solver_ctrl_stage_rdata),
       .solver_ctrl_pending         (solver_ctrl_pending),
-      .solver_ctrl_copy_next       (solver_ctrl_copy_next),
+      .solver_ctrl_copy            (solver_ctrl_copy),
       .solver_ctrl_epoch           (solver_ctrl_epoch),
       .solver_ctrl_configured      (solver_ctrl_configured),
       .hold_engine_row             (hold_engine_row),
@@ -87,9 +87,9 @@ module tb;
   );
 
   // test vectors
-  logic          [   VECTOR_W-1:0] tick_memory                 [MAX_TICKS*NUM_TOWERS];
-  logic          [COEF_LINE_W-1:0] coef_memory                 [ MAX_SETS*NUM_TOWERS];
-  logic          [           31:0] meta_memory                 [          META_WORDS];
+  logic          [   VECTOR_W-1:0] tick_memory              [MAX_TICKS*NUM_TOWERS];
+  logic          [COEF_LINE_W-1:0] coef_memory              [ MAX_SETS*NUM_TOWERS];
+  logic          [           31:0] meta_memory              [          META_WORDS];
   string                           test_name;
   string                           vector_dir;
 
@@ -107,33 +107,30 @@ module tb;
   int                              cycle = 0;
 
   // reference state, each value as seen during the current cycle
-  coef_t                           staging_model               [          NUM_TOWERS];
-  logic          [            2:0] staging_known               [          NUM_TOWERS];
-  coef_t                           active_model                [          NUM_TOWERS];
-  logic          [            2:0] active_known                [          NUM_TOWERS];
-  coef_t                           previous_model              [          NUM_TOWERS];
+  coef_t                           staging_model            [          NUM_TOWERS];
+  logic          [            2:0] staging_known            [          NUM_TOWERS];
+  coef_t                           active_model             [          NUM_TOWERS];
+  logic          [            2:0] active_known             [          NUM_TOWERS];
+  coef_t                           previous_model           [          NUM_TOWERS];
   logic                            pending_model = 1'b0;
   logic          [    EPOCH_W-1:0] epoch_model = '0;
   logic                            configured_model = 1'b0;
   logic                            copied_since_row0 = 1'b0;
-  logic                            copy_next_before = 1'b0;
-  logic                            copy_next_checkable = 1'b0;
   int                              copy_count = 0;
-  bit                              copy_next_out_of_run = 1'b0;
 
   // commit stimulus quality
   int                              sense_total = 0;
   int                              sense_unique = 0;
 
   // tick plans, keyed by sequence number
-  raw_tower_t                      plan_raw                    [int];
-  tick_rec_t                       plan_rec                    [int];
-  int                              plan_gap                    [int];
-  int                              plan_vector                 [int];
-  int                              plan_row0_cycle             [int];
-  logic          [    EPOCH_W-1:0] used_epoch                  [int];
-  logic                            used_configured             [int];
-  int                              tick_queue                  [                   $];
+  raw_tower_t                      plan_raw                 [int];
+  tick_rec_t                       plan_rec                 [int];
+  int                              plan_gap                 [int];
+  int                              plan_vector              [int];
+  int                              plan_row0_cycle          [int];
+  logic          [    EPOCH_W-1:0] used_epoch               [int];
+  logic                            used_configured          [int];
+  int                              tick_queue               [                   $];
   int                              next_seq = 0;
   int                              ticks_done = 0;
   int                              drive_seq = -1;
@@ -144,8 +141,8 @@ module tb;
   bit                              sensitive_raw = 1'b1;
   int                              gap_percent = 0;
 
-  expected_row_t                   expected_rows               [                   $];
-  int                              rec_windows                 [                   $];
+  expected_row_t                   expected_rows            [                   $];
+  int                              rec_windows              [                   $];
   int                              last_write_tower = 0;
   bit                              sweep_reads = 1'b0;
   int                              sweep_tower = 0;
@@ -403,7 +400,6 @@ module tb;
       pending_model = 1'b0;
       epoch_model = '0;
       configured_model = 1'b0;
-      copy_next_checkable = 1'b0;
     end else begin
 
       // rows at the coefficient stage use the set active in this cycle
@@ -433,13 +429,10 @@ module tb;
 
       // copy and commit request
       copy = copy_this_cycle();
-      if (copy_next_checkable && (rx_solver_state == ALIGN_RUN || copy_next_out_of_run)) begin
-        check(copy_next_before == copy, $sformatf(
-              "copy_next was %0b in the cycle before, but the copy at the end of this cycle is %0b",
-              copy_next_before,
-              copy
-              ));
-      end
+      check(
+          solver_ctrl_copy == copy, $sformatf(
+          "copy output is %0b, but the copy at the end of this cycle is %0b", solver_ctrl_copy, copy
+          ));
       if (copy) begin
         for (int index = 0; index < NUM_TOWERS; index++) begin
           previous_model[index] = active_model[index];
@@ -474,9 +467,6 @@ module tb;
         staging_known[tower][word] = 1'b1;
         last_write_tower = tower;
       end
-
-      copy_next_before = solver_ctrl_copy_next;
-      copy_next_checkable = 1'b1;
     end
   endfunction
 
@@ -857,7 +847,6 @@ module tb;
 
   // commit out of run, in a stretch gap, and the epoch wrap
   task automatic test_commit_idle();
-    copy_next_out_of_run = 1'b1;
     configure_and_run();
     wait_ticks(3);
     for (int tower = 0; tower < NUM_TOWERS; tower++) stage_tower(tower, sensitive_coef());

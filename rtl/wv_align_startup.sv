@@ -118,30 +118,19 @@ module wv_align_startup
     end
   end
 
+  // Every pair of keys is compared at once, and a lane wins when its key is above those of the
+  // lanes below it and not below those above it. A tree of compares in series misses the clock.
   always_comb begin
-    logic [NUM_LANES/2-1:0][ KEY_W-1:0] level1_key;
-    logic [NUM_LANES/2-1:0][LANE_W-1:0] level1_lane;
-    logic [NUM_LANES/4-1:0][ KEY_W-1:0] level2_key;
-    logic [NUM_LANES/4-1:0][LANE_W-1:0] level2_lane;
-    for (int pair = 0; pair < NUM_LANES / 2; pair++) begin
-      if (key_s2[2*pair+1] > key_s2[2*pair]) begin
-        level1_key[pair]  = key_s2[2*pair+1];
-        level1_lane[pair] = LANE_W'(2 * pair + 1);
-      end else begin
-        level1_key[pair]  = key_s2[2*pair];
-        level1_lane[pair] = LANE_W'(2 * pair);
+    logic [NUM_LANES-1:0] wins;
+    anchor_next_s2 = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      wins[lane] = 1'b1;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (other < lane) wins[lane] &= key_s2[lane] > key_s2[other];
+        else if (other > lane) wins[lane] &= key_s2[lane] >= key_s2[other];
       end
+      anchor_next_s2 |= wins[lane] ? LANE_W'(lane) : '0;
     end
-    for (int pair = 0; pair < NUM_LANES / 4; pair++) begin
-      if (level1_key[2*pair+1] > level1_key[2*pair]) begin
-        level2_key[pair]  = level1_key[2*pair+1];
-        level2_lane[pair] = level1_lane[2*pair+1];
-      end else begin
-        level2_key[pair]  = level1_key[2*pair];
-        level2_lane[pair] = level1_lane[2*pair];
-      end
-    end
-    anchor_next_s2 = (level2_key[1] > level2_key[0]) ? level2_lane[1] : level2_lane[0];
   end
 
   always_ff @(posedge clk) begin

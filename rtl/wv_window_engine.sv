@@ -17,6 +17,7 @@ module wv_window_engine
   localparam int unsigned H5_W = E_W + 3;
   localparam int unsigned NUM_CORE_COLS = CORE_LAST - CORE_FIRST + 1;
   localparam int unsigned ROW_SUM_W = E_W + $clog2(NUM_CORE_COLS);
+  localparam int unsigned J_SPLIT = J_W / 2;
 
   logic                      row_valid_s0;
   logic    [      ROW_W-1:0] row_index_s0;
@@ -32,6 +33,30 @@ module wv_window_engine
   logic    [  ROW_SUM_W-1:0] f_core_sum_s1;
   logic                      core_sum_valid_s1;
   logic    [      ROW_W-1:0] core_sum_row_s1;
+
+  // Adds one row of a 5-wide sum to a partial sum. The operands are reduced in carry-save form
+  // and the upper half of the final add is formed for both carries, because a ripple over the
+  // whole width after the tower mask misses the clock at synthesis.
+  function automatic logic [J_W-1:0] add_row(
+      input logic [J_W-1:0] part, input logic [E_W-1:0] left, input logic [E_W-1:0] right,
+      input logic [E_W-1:0] middle_sum, input logic [E_W-1:0] middle_carry);
+    logic [J_W-1:0] sum1, carry1, sum2, carry2, sum3, carry3;
+    logic [J_SPLIT:0] low;
+    logic [J_W-J_SPLIT-1:0] high0, high1;
+
+    sum1 = part ^ J_W'(left) ^ J_W'(right);
+    carry1 = ((part & J_W'(left)) | (part & J_W'(right)) | (J_W'(left) & J_W'(right))) << 1;
+    sum2 = sum1 ^ carry1 ^ J_W'(middle_sum);
+    carry2 = ((sum1 & carry1) | (sum1 & J_W'(middle_sum)) | (carry1 & J_W'(middle_sum))) << 1;
+    sum3 = sum2 ^ carry2 ^ J_W'({middle_carry, 1'b0});
+    carry3 = ((sum2 & carry2) | (sum2 & J_W'({middle_carry, 1'b0})) |
+              (carry2 & J_W'({middle_carry, 1'b0}))) << 1;
+
+    low = (J_SPLIT + 1)'(sum3[J_SPLIT-1:0]) + (J_SPLIT + 1)'(carry3[J_SPLIT-1:0]);
+    high0 = sum3[J_W-1:J_SPLIT] + carry3[J_W-1:J_SPLIT];
+    high1 = sum3[J_W-1:J_SPLIT] + carry3[J_W-1:J_SPLIT] + 1'b1;
+    return {low[J_SPLIT] ? high1 : high0, low[J_SPLIT-1:0]};
+  endfunction
 
   assign row_valid_s0 = hold_engine_row.valid;
   assign row_index_s0 = hold_engine_row.row;
@@ -69,16 +94,18 @@ module wv_window_engine
     always_ff @(posedge clk) begin
       if (row_valid_s0) begin
         jet_part1_s1 <= e5_s0;
-        jet_part2_s1 <= (H5_W + 1)'(jet_part1_s1) + (H5_W + 1)'(towers_s0[C-2].e) +
-            (H5_W + 1)'(towers_s0[C+2].e) + (H5_W + 1)'(e3_sum_s0) +
-            (H5_W + 1)'({e3_carry_s0, 1'b0});
-        jet_part3_s1 <= jet_part2_s1 + (H5_W + 1)'(towers_s0[C-2].e) +
-            (H5_W + 1)'(towers_s0[C+2].e) + (H5_W + 1)'(e3_sum_s0) +
-            (H5_W + 1)'({e3_carry_s0, 1'b0});
-        jet_part4_s1 <= J_W'(jet_part3_s1) + J_W'(towers_s0[C-2].e) + J_W'(towers_s0[C+2].e) +
-            J_W'(e3_sum_s0) + J_W'({e3_carry_s0, 1'b0});
-        jet_sum_s1 <= jet_part4_s1 + J_W'(towers_s0[C-2].e) + J_W'(towers_s0[C+2].e) +
-            J_W'(e3_sum_s0) + J_W'({e3_carry_s0, 1'b0});
+        jet_part2_s1 <= (H5_W + 1)'(add_row(
+            J_W'(jet_part1_s1), towers_s0[C-2].e, towers_s0[C+2].e, e3_sum_s0, e3_carry_s0
+        ));
+        jet_part3_s1 <= (H5_W + 1)'(add_row(
+            J_W'(jet_part2_s1), towers_s0[C-2].e, towers_s0[C+2].e, e3_sum_s0, e3_carry_s0
+        ));
+        jet_part4_s1 <= add_row(
+            J_W'(jet_part3_s1), towers_s0[C-2].e, towers_s0[C+2].e, e3_sum_s0, e3_carry_s0
+        );
+        jet_sum_s1 <= add_row(
+            jet_part4_s1, towers_s0[C-2].e, towers_s0[C+2].e, e3_sum_s0, e3_carry_s0
+        );
         jet_sat_part_s1 <= {jet_sat_part_s1[2:0] | {3{sat5_s0}}, sat5_s0};
         jet_sat_s1 <= jet_sat_part_s1[3] | sat5_s0;
       end

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: scripts/mutants_eqy.sh ID [MODULE]
 # proves MODULE (by default the module of the row file), with its default parameters, equal to
-# its copy with the fault
+# its copy with the fault; dv/mutants/MODULE.match may name further nets to match, one a line
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -24,6 +24,7 @@ LINE=$line OLD=$old NEW=$new awk 'FNR == ENVIRON["LINE"] { at = index($0, ENVIRO
 # and the proof environments of dv/mutants, which drive a module's inputs as its neighbours do
 gold="$(grep -o -E '^rtl/[A-Za-z0-9_]+\.sv' rtl/wv_default.f | sed -e "s|^|$PWD/|" | tr '\n' ' ') $(ls "$PWD"/dv/mutants/*.sv | tr '\n' ' ')"
 gate=${gold/$PWD\/$file/$work\/gate\/${file##*/}}
+extra=$PWD/dv/mutants/$module.match
 cd "$work"
 
 # Both sides are wrapped so that rst_n is asserted in the first cycle and the proof starts
@@ -50,8 +51,8 @@ with open("wrapper.sv", "w") as out:
         for name in ports) + "\n  );\nendmodule\n")
 EOF
 yosys -q -p "read_slang --top wv_eqy_top $gold wrapper.sv; prep -top wv_eqy_top; flatten; write_json flat.json"
-python3 - >match.txt <<'EOF'
-import json, re, sys
+python3 - "$extra" >match.txt <<'EOF'
+import json, os, re, sys
 top = json.load(open("flat.json"))["modules"]["wv_eqy_top"]
 if top["netnames"]["first"]["attributes"].get("init", "").lstrip("0") != "1":
     sys.exit("the first-cycle register has no initial value")
@@ -65,6 +66,12 @@ for cell in top["cells"].values():
         for bit in cell["connections"]["Q"]:
             matched.update(bits.get(bit, []))
 matched.discard("first")
+# nets inside the environment that are matched as well, each one proved in its own partition
+if os.path.exists(sys.argv[1]):
+    for name in (word for line in open(sys.argv[1]) for word in line.split("#")[0].split()):
+        if name not in top["netnames"]:
+            sys.exit(f"{sys.argv[1]} names {name}, which is no net of the design")
+        matched.add(name)
 print("\n".join(f"gold-match {name}" for name in sorted(matched) if re.fullmatch(r"[A-Za-z0-9_.]+", name)))
 EOF
 cat >row.eqy <<EOF

@@ -2,7 +2,8 @@
 SBY ?= sby
 FORMAL_TIMEOUT ?= 300
 FORMAL_DIR = $(BUILD_DIR)/formal
-FORMAL_RUNS := deskew_fifo.prove deskew_fifo.cover sorter.prove_small sorter.prove_large \
+FORMAL_RUNS := deskew_fifo.prove deskew_fifo.cover sorter.prove_small sorter.prove_large sorter.prove_long \
+	sorter.prove_wide sorter.prove_full \
 	sorter.cover receiver.prove receiver.cover latency.default_prove latency.stripped_prove \
 	latency.default_cover
 FORMAL_RESULTS := $(addprefix formal-,$(FORMAL_RUNS))

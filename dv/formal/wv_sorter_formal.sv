@@ -167,6 +167,28 @@ module wv_sorter_formal
     end
   end
 
+  // invariants that make the property inductive
+  always_comb begin
+    if (rst_n) begin
+      if (!merged) begin
+        assert (expected == '0);
+      end
+      for (int k = 0; k < LIST_LENGTH; k++) begin
+        if (!expected[k].valid) begin
+          assert (expected[k] == '0);
+        end else begin
+          assert (listed_row_valid && (expected[k].row <= listed_row));
+        end
+        if (k > 0 && expected[k].valid) begin
+          assert (expected[k-1].valid && ahead(expected[k-1], expected[k]));
+        end
+        if (merged) begin
+          assert (u_sorter.list_s2[k] == expected[k]);
+        end
+      end
+    end
+  end
+
   // reachability
   always_comb begin
     if (started && rst_n) begin

@@ -84,41 +84,59 @@ pass and its cover points below are hit.
      - solver ``solver_corner``, ``solver_random``, ``solver_negative``,
        ``solver_clamp``, ``solver_sat``, ``solver_unconfigured``,
        ``solver_shower``, top ``negative``, ``saturation``, ``unconfigured``,
-       ``shower``
+       ``shower``, ``extremes``
    * - staging and commit
      - commit in every row of a tick and out of run, commit while a commit is
-       pending, staging writes held by a pending commit, readback
+       pending, staging writes held by a pending commit, readback, commits at
+       random times among other transfers, commits in the cycles around the
+       first row 0 of a run and the end of a run, back-to-back commits that
+       each complete in the copy cycle of the one before, from one run into
+       the next
      - solver ``solver_commit_idle``, ``solver_commit_run``,
-       ``solver_readback``, top ``commit_traffic``, ``commit_pending``
+       ``solver_readback``, top ``commit_traffic``, ``commit_pending``,
+       ``apb_storm``, ``commit_restart``, ``commit_chain``
    * - lane verdicts
      - towers of a failing lane zeroed, a CRC error on the lane that carries a
        seed, every lane failing
      - solver ``solver_verdict``, top ``crc_seed``, ``saturation``
    * - windows and candidates
      - plateaus of equal windows, the asymmetric tie rule, EM cut, isolation,
-       H_T, a saturated tower in a jet
-     - top ``plateau``, ``thresholds``, ``top8``, ``saturation``, ``random``
+       H_T, a saturated tower in a jet, 25 jets in the core, windows at
+       25 × 65,535, thresholds at the ends of their fields
+     - top ``plateau``, ``thresholds``, ``top8``, ``saturation``, ``random``,
+       ``dense_ties``, ``extremes``
    * - sorters
      - an insert at every list position, ties between old and new entries and
-       within a row, a full list, empty rows, back-to-back ticks
+       within a row, a full list, empty rows, back-to-back ticks, five maxima
+       in a row, equal keys within a row and across rows
      - sorter ``random``, ``ties``, ``empty``, ``all_equal``, ``full``,
-       ``consecutive``, ``extremes``, ``reset``, top ``top8``
+       ``consecutive``, ``extremes``, ``reset``, top ``top8``, ``dense_ties``
    * - thresholds
      - a change in every row of a tick, each register alone
      - top ``thresholds``, ``random``
    * - registers and counters
      - register map, reset values, reserved bits, unmapped addresses,
-       counter clear in the cycle of an event, counter saturation
+       counter clear in the cycle of an event, counter saturation, transfers
+       of every kind at random times with idle cycles between them, the
+       aligner state, in-sync mask, epoch and ``COMMIT_PENDING`` read in every
+       cycle across start-up, realigns, slips, commits, stretches and skips,
+       a realign during a stretch or a skip, counters read in every cycle
+       around their events, ``TX_LANE_ID`` and ``LANE_EN`` on either side of
+       the cycle that samples them
      - top ``regs``, ``unmapped``, ``counter_clear``, ``clear_events``,
-       ``counter_saturation``
+       ``counter_saturation``, ``apb_storm``, ``boundaries``,
+       ``status_sweep``, ``counter_sweep``, ``realign_stretch``
    * - spy buffer
-     - every source, capture lengths, a read during a capture, re-arm
-     - top ``spy``
+     - every source, capture lengths, a read during a capture, re-arm, an
+       ``ARM`` next to a word 0 of the stream, eight-frame captures across a
+       stretch and a skip of the read point
+     - top ``spy``, ``spy_moves``, ``boundaries``
    * - reset
      - reset in mid-traffic, traffic and an APB access in the first cycle
-       after reset
+       after reset, reset at random cycles with a transfer, a pending commit
+       or a capture in flight
      - rx ``reset_traffic``, sorter ``reset``, top ``reset_traffic``,
-       ``reset_transfer``
+       ``reset_transfer``, ``reset_random``
 
 Coverage
 --------
@@ -427,8 +445,7 @@ Control, registers and reset
    * - ``wv_cover_ctrl.c_spy_source_lane0`` to ``c_spy_source_lane7``,
        ``c_spy_source_tx``
      - a capture of each spy source completes
-     - lanes 0, 1, 3, 5 and 7 and the output lane hit. Lanes 2, 4 and 6
-       are missed, because ``top spy`` does not capture them.
+     - hit
    * - ``wv_cover_ctrl.c_spy_longest_capture``, ``c_spy_rearm_while_busy``,
        ``c_spy_read_after_capture``
      - an eight-frame capture, a re-arm during a capture, a read of a

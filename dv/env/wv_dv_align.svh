@@ -211,6 +211,13 @@ class wv_align;
   int state;
   longint idle_from;
 
+  // cycles from which the aligner is in run and out of it, and the last cycle stepped
+  longint run_entries[$];
+  longint run_exits[$];
+  longint collect_entries[$];
+  longint idle_entries[$];
+  longint last_step;
+
   // start-up
   longint first_good;
   longint collect_end;
@@ -277,6 +284,8 @@ class wv_align;
   endfunction
 
   function void go_idle(longint cycle);
+    if (state == RUN) run_exits.push_back(cycle);
+    idle_entries.push_back(cycle);
     state = IDLE;
     idle_from = cycle;
     first_good = -1;
@@ -289,6 +298,74 @@ class wv_align;
 
   function bit [7:0] enabled_in(longint cycle);
     return model.lane_enable_at(cycle - 1);
+  endfunction
+
+  // whether the aligner is in run in the given cycle, once the model has stepped through it
+  function bit run_known(longint cycle, output bit in_run);
+    longint entry = -1;
+    longint leave = -1;
+    in_run = 0;
+    if (cycle > last_step) return 0;
+    foreach (run_entries[i]) if (run_entries[i] <= cycle) entry = run_entries[i];
+    foreach (run_exits[i]) if (run_exits[i] <= cycle) leave = run_exits[i];
+    in_run = entry > leave;
+    return 1;
+  endfunction
+
+  // STATUS state and in-sync mask during a cycle, once the model knows them: in run, the lanes in
+  // sync at the start of the last tick of the run whose row 0 was read before the cycle, less those
+  // that slipped or were disabled from t + 3 on; out of run, none
+  function bit status_at(longint cycle, output bit [1:0] status_state, output bit [7:0] in_sync);
+    longint idle = -1;
+    longint collect = -1;
+    longint entry = -1;
+    wv_slot last;
+    in_sync = '0;
+    if (cycle > last_step) return 0;
+    foreach (idle_entries[i])
+    if (idle_entries[i] <= cycle && idle_entries[i] > idle) idle = idle_entries[i];
+    foreach (collect_entries[i]) if (collect_entries[i] <= cycle) collect = collect_entries[i];
+    foreach (run_entries[i]) if (run_entries[i] <= cycle) entry = run_entries[i];
+    if (entry > idle && entry > collect) status_state = RUN;
+    else if (collect > idle) status_state = COLLECT;
+    else status_state = IDLE;
+    if (status_state != RUN) return 1;
+    foreach (model.done[i]) begin
+      wv_slot slot = model.done[i];
+      longint row0 = slot.t_cycle + ROW0_READ;
+      if (slot.t_cycle < model.reset_cycle || slot.dropped && !slot.received) continue;
+      if (row0 >= entry && row0 + 1 <= cycle) last = slot;
+    end
+    if (last == null) return 1;
+    if (last.t_cycle + 2 > last_step) return 0;
+    in_sync = ~last.out_of_sync;
+    if (cycle >= last.t_cycle + 3)
+      in_sync &= ~(last.slip_event | ~model.lane_enable_at(last.t_cycle + 1));
+    return 1;
+  endfunction
+
+  function bit run_starts_at(longint cycle);
+    foreach (run_entries[i]) if (run_entries[i] == cycle) return 1;
+    return 0;
+  endfunction
+
+  // 1 in run, 0 out of run, or UNKNOWN; a cycle not yet stepped is judged from the present state,
+  // since run lasts to its exit, idle lasts a cycle at least and collect lasts to its first row 0
+  function int run_state_at(longint cycle);
+    bit in_run;
+    longint pending_exit = -1;
+    if (run_known(cycle, in_run)) return in_run;
+    foreach (run_exits[i]) if (run_exits[i] > last_step) pending_exit = run_exits[i];
+    if (pending_exit >= 0)
+      return cycle < pending_exit ? 1 : (cycle < pending_exit + 2 ? 0 : UNKNOWN);
+    case (state)
+      RUN:  return 1;
+      IDLE: return cycle <= last_step + 2 ? 0 : UNKNOWN;
+      default: begin
+        if (first_row0 >= 0) return cycle >= first_row0;
+        return cycle <= last_step + 2 ? 0 : UNKNOWN;
+      end
+    endcase
   endfunction
 
   function bit in_sync(int lane);
@@ -322,13 +399,17 @@ class wv_align;
 
   // the aligner in one cycle; the pins of that cycle have already arrived
   function void step(longint cycle);
-    foreach (model.realigns[i]) begin
-      if (model.realigns[i] == cycle) begin
-        if (state == RUN && (cycle <= row0 + 15 || cycle == next_row0)) realign_pending = 1;
-        else begin
-          go_idle(cycle + 1);
-          return;
-        end
+    bit realign = 0;
+    last_step = cycle;
+    foreach (model.realigns[i]) if (model.realigns[i] == cycle) realign = 1;
+
+    // row 0 of the first tick is read in the cycle that collect ends, so a realign then lets the
+    // tick complete
+    if (realign) begin
+      if (state == RUN && (cycle <= row0 + 15 || cycle == next_row0)) realign_pending = 1;
+      else if (!(state == COLLECT && cycle == first_row0)) begin
+        go_idle(cycle + 1);
+        return;
       end
     end
     case (state)
@@ -336,6 +417,7 @@ class wv_align;
       COLLECT: step_collect(cycle);
       default: step_run(cycle);
     endcase
+    if (realign && state == RUN) realign_pending = 1;
   endfunction
 
   // a good frame whose word 15 arrived two cycles ago on a lane enabled now
@@ -351,6 +433,7 @@ class wv_align;
     end
     if (first_good >= 0) begin
       state = COLLECT;
+      collect_entries.push_back(first_good + 3);
       collect_end = first_good + 17;
       taking = '0;
       take_frames(cycle);
@@ -362,6 +445,7 @@ class wv_align;
     if (cycle == collect_end) choose_set();
     if (cycle == first_row0) begin
       state = RUN;
+      run_entries.push_back(cycle);
       starts++;
       count_tick = first_tick;
       next_row0 = cycle;

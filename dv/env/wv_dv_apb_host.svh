@@ -74,7 +74,9 @@ class wv_apb_host;
               expected_slverr
               ));
       end
-      if (write && (addr >= 'h1000 && addr < 'h2000 || addr == 'h0008 && wdata[9])) begin
+      // only a write to a staging register or a commit waits for a pending commit
+      if (write && expected_slverr == 0 &&
+          (addr >= 'h1000 && addr < 'h2000 || addr == 'h0008 && wdata[9])) begin
         release_at = model.release_cycle(access);
         if (release_at != UNKNOWN) begin
           check(result.done == release_at, $sformatf(
@@ -94,6 +96,10 @@ class wv_apb_host;
               addr,
               result.waits
               ));
+      end
+      if (write) begin
+        check(result.rdata == '0, $sformatf(
+              "APB write of %04h: read data %08h, expected 0", addr, result.rdata));
       end
       if (!write && model.expected_read(addr, expected_data)) begin
         check(result.rdata == expected_data, $sformatf(

@@ -194,7 +194,9 @@ class wv_env;
       end
       lanes[k].push_frame(frame, next_word0 + skew[k] + (fault != null ? fault.delay : 0),
                           fault != null ? fault.gap_word : -1, fault != null ? fault.gap_cycles : 0,
-                          tag, slot.word0[k], slot.word15[k]);
+                          tag, slot.word0[k], slot.word15[k], fault != null ? fault.drop_word : -1,
+                          fault != null ? fault.repeat_word : -1,
+                          fault != null ? fault.last_word : WORDS - 1);
 
       // planned t_T: the latest word 15, which is exact for static skew without faults
       if (slot.word15[k] > slot.t_cycle) slot.t_cycle = slot.word15[k];

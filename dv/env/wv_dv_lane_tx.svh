@@ -20,15 +20,24 @@ class wv_lane_tx;
     return word.cycle;
   endfunction
 
-  // a frame from the given cycle, with an optional gap after one word
+  // a frame from the given cycle, with an optional gap after one word, and optionally one word left
+  // out, one word sent twice, or the words after a given one left out
   function void push_frame(wv_frame frame, longint cycle, int gap_word, int gap_cycles, int tag,
-                           output longint first, output longint last);
+                           output longint first, output longint last, input int drop_word = -1,
+                           input int repeat_word = -1, input int last_word = WORDS - 1);
     longint next = cycle;
-    for (int w = 0; w < WORDS; w++) begin
-      longint placed = push_word(next, frame.data[w], frame.sideband[w], tag);
-      if (w == 0) first = placed;
-      last = placed;
-      next = placed + 1 + ((w == gap_word) ? gap_cycles : 0);
+    first = -1;
+    last  = -1;
+    for (int w = 0; w <= last_word; w++) begin
+      if (w != drop_word) begin
+        for (int copy = 0; copy < (w == repeat_word ? 2 : 1); copy++) begin
+          longint placed = push_word(next, frame.data[w], frame.sideband[w], tag);
+          if (first < 0) first = placed;
+          last = placed;
+          next = placed + 1;
+        end
+      end
+      if (w == gap_word) next += gap_cycles;
     end
   endfunction
 

@@ -1,5 +1,6 @@
 class wv_commit;
   longint cycle;
+  longint made = UNKNOWN;
   longint copy = UNKNOWN;
   wv_coef_set set;
 endclass
@@ -104,14 +105,18 @@ class wv_model;
     return value;
   endfunction
 
-  // tick T uses every commit requested by t_(T-1) + 2
+  // tick T uses every commit requested by t_(T-1) + 2; the first tick of a run uses those made two
+  // cycles before its row 0 or earlier, because a request still pending at the row 0 waits for it
   function void set_for(wv_slot slot, output wv_coef_set set, output bit [7:0] epoch,
                         output bit configured);
     longint last = slot.t_cycle - 16 - slot.stretch + COMMIT_LAST_WRITE;
     int count = 0;
+    if (align != null && align.run_starts_at(slot.t_cycle + ROW0_READ))
+      last = slot.t_cycle + ROW0_READ - 2;
     set = null;
     foreach (commits[i]) begin
-      if (commits[i].cycle <= last) begin
+      longint made = made_of(i);
+      if ((made == UNKNOWN ? commits[i].cycle : made) <= last) begin
         count++;
         set = commits[i].set;
       end
@@ -274,7 +279,6 @@ class wv_model;
           wv_commit commit = new();
           commit.cycle = cycle;
           commit.set   = staging.copy();
-          if (idle_since_reset) commit.copy = cycle + 1;
           commits.push_back(commit);
         end
         if (data[10]) clears.push_back(cycle);
@@ -333,6 +337,25 @@ class wv_model;
   function longint copy_cycle(longint w);
     int first = -1;
     if (idle_since_reset) return w + 1;
+
+    // out of run, the copy follows the request unless a tick read before still enters the solver
+    if (align != null) begin
+      int run_request = align.run_state_at(w);
+      int run_next = align.run_state_at(w + 1);
+      if (run_request == UNKNOWN || run_request == 0 && run_next == UNKNOWN) return UNKNOWN;
+
+      // pending when the aligner enters run, so copied with row 15 of the first tick read
+      if (run_request == 0 && run_next == 1) return w + 1 - ROW0_READ + 3;
+      if (run_request == 0) begin
+        longint copy = w + 1;
+        foreach (done[i]) begin
+          if (done[i].t_cycle >= reset_cycle && !done[i].dropped &&
+              done[i].t_cycle + ROW0_READ < w && done[i].t_cycle + 3 > copy)
+            copy = done[i].t_cycle + 3;
+        end
+        return copy;
+      end
+    end
     for (int i = done.size() - 1; i >= 0; i--) begin
       if (done[i].t_cycle < reset_cycle || done[i].t_cycle + COMMIT_LAST_WRITE < w) break;
       first = i;
@@ -348,8 +371,25 @@ class wv_model;
     return done[first].t_cycle + 3;
   endfunction
 
+  // a request that completes in the copy cycle of the one before counts as made a cycle later
+  function longint made_of(int index);
+    wv_commit commit = commits[index];
+    if (commit.made == UNKNOWN) begin
+      longint previous = index > 0 ? copy_of(commits[index-1]) : -1;
+      if (index > 0 && previous == UNKNOWN) return UNKNOWN;
+      commit.made = previous == commit.cycle ? commit.cycle + 1 : commit.cycle;
+    end
+    return commit.made;
+  endfunction
+
   function longint copy_of(wv_commit commit);
-    if (commit.copy == UNKNOWN) commit.copy = copy_cycle(commit.cycle);
+    if (commit.copy == UNKNOWN) begin
+      int index = -1;
+      longint made;
+      foreach (commits[i]) if (commits[i] == commit) index = i;
+      made = index >= 0 ? made_of(index) : commit.cycle;
+      if (made != UNKNOWN) commit.copy = copy_cycle(made);
+    end
     return commit.copy;
   endfunction
 
@@ -403,8 +443,6 @@ class wv_model;
         longint event_cycle = frame_starts[i];
         if (event_cycle < reset_cycle) continue;
         if (event_cycle >= s - 2 && event_cycle <= s + 1) ambiguous = 1;
-        foreach (clears[k])
-        if (clears[k] >= event_cycle - 1 && clears[k] <= event_cycle + 1) ambiguous = 1;
         if (event_cycle >= cleared && event_cycle <= s - 1) count++;
       end
       return count;
@@ -426,8 +464,6 @@ class wv_model;
       endcase
       if (!counted) continue;
       if (event_cycle >= s - 6 && event_cycle <= s + 2) ambiguous = 1;
-      foreach (clears[k])
-      if (clears[k] >= event_cycle - 4 && clears[k] <= event_cycle + 4) ambiguous = 1;
       if (event_cycle >= cleared && event_cycle <= s - 1) count++;
     end
     if (align != null && align.event_near(s)) ambiguous = 1;

@@ -12,6 +12,9 @@ class wv_lane_fault;
   int gap_word = -1;
   int gap_cycles = 0;
   int skew = -1000;
+  int drop_word = -1;
+  int repeat_word = -1;
+  int last_word = WORDS - 1;
   int extra_words[$];
   int extra_bits[$];
 
@@ -34,7 +37,8 @@ class wv_lane_fault;
   endfunction
 
   function bit framing_error();
-    return lane_id >= 0 || index_word >= 0;
+    return lane_id >= 0 || index_word >= 0 || drop_word >= 0 || repeat_word >= 0 ||
+        last_word < WORDS - 1;
   endfunction
 
   function bit timing_fault();

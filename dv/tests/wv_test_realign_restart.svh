@@ -200,7 +200,10 @@ class wv_test_realign_restart extends wv_align_test;
     expect_model(env.align.read_point == lane, $sformatf(
                  "lane %0d is the read point after start-up", lane));
     settle();
-    expect_global("STRETCHES", 0, "after a realign in the tick of an acceptance");
+
+    // when the delayed lane was the only one at read delay 1, the read point skips back earlier
+    // before the realign, and the skip counts
+    expect_global("STRETCHES", env.align.skips, "after a realign in the tick of an acceptance");
     end_run();
 
     // an adopted tick number in the tick ended by the realign

@@ -203,6 +203,9 @@ class wv_test_spy extends wv_test;
     capture_lane(0, 1);
     capture_lane(5, 3);
     capture_lane(7, 2);
+    capture_lane(2, 2);
+    capture_lane(4, 1);
+    capture_lane(6, 4);
     capture_output(8, 0);
     capture_output(2, 2);
 

@@ -32,5 +32,6 @@ $(BUILD_DIR)/pnr/%/checks.txt: $(BUILD_DIR)/synth/%/report.txt syn/%/config.mk s
 	@date +%s > $(@D)/end
 	@$(PNR_PYTHON) syn/pnr_check.py --build $* --flow-status $(@D)/flow_status \
 	--wall $(@D)/start $(@D)/end --reports $(call pnr_stage_dir,reports,$*) \
-	--results $(call pnr_stage_dir,results,$*) --macros $(pnr_macros_$*) > $@.tmp; status=$$?; cat $@.tmp; \
+	--results $(call pnr_stage_dir,results,$*) --logs $(call pnr_stage_dir,logs,$*) \
+	--macros $(pnr_macros_$*) > $@.tmp; status=$$?; cat $@.tmp; \
 	if [ $$status -eq 0 ]; then mv $@.tmp $@; else echo "FAIL pnr $* (see $(@D))"; exit 1; fi

@@ -62,6 +62,26 @@ def count_drc(path, misses):
     return count
 
 
+# margins of the last timing repair in a stage log, from the command that the flow
+# echoes; a margin left out is the flow's default of 0 ps
+def read_margins(log, misses):
+    if not log.is_file():
+        misses.append(f"{log} is missing")
+        return None
+    margins = None
+    for line in log.read_text().splitlines():
+        if not line.startswith("repair_timing ") or "-recover_power" in line:
+            continue
+        words = line.split()
+        margins = {}
+        for side in ("setup", "hold"):
+            option = f"-{side}_margin"
+            margins[side] = float(words[words.index(option) + 1]) if option in words else 0.0
+    if margins is None:
+        misses.append(f"{log.name} shows no timing repair")
+    return margins
+
+
 def check_port_delays(netlist, sdc, misses):
     if not netlist.is_file() or not sdc.is_file():
         return
@@ -106,6 +126,7 @@ def main():
     parser.add_argument("--wall", type=Path, nargs=2, required=True)
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--results", type=Path, required=True)
+    parser.add_argument("--logs", type=Path, required=True)
     parser.add_argument("--macros", type=int, required=True)
     args = parser.parse_args()
 
@@ -120,6 +141,7 @@ def main():
     check_port_delays(args.results / "6_final.v", args.results / "6_final.sdc", misses)
     figures = read_figures(args.reports / "6_checks.txt", misses)
     drc = count_drc(args.reports / "5_route_drc.rpt", misses)
+    margins = read_margins(args.logs / "5_1_grt.log", misses)
 
     print(f"build {args.build}")
     for name, (unit, _) in FIGURES.items():
@@ -151,6 +173,19 @@ def main():
             # the timer gives an unbounded slack where no path is timed
             if slack > 1e6:
                 misses.append(f"no {side} path is timed at {corner}")
+
+    # the margins of the last timing repair are reported, not required
+    for side in ("setup", "hold") if margins else ():
+        verdicts = []
+        for corner in CORNERS:
+            slack = figures.get(f"{side} slack {corner}")
+            if slack is None:
+                continue
+            if slack >= margins[side]:
+                verdicts.append(f"met at {corner}")
+            else:
+                verdicts.append(f"missed at {corner} by {margins[side] - slack:.1f} ps")
+        print(f"{side} margin {margins[side]:g} ps, {', '.join(verdicts)} (information)")
 
     for miss in misses:
         print(f"miss: {miss}")

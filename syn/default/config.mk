@@ -24,5 +24,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Timing repair works from estimated parasitics, so it aims at slack margins of
+# about 2 % of the period for setup and 20 ps for hold to leave room for the routed
+# and extracted layout.
+export SETUP_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 20
+
 # routed-design checks
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))../pnr_checks.tcl

@@ -2,7 +2,8 @@
 SIGNOFF_DIR = $(BUILD_DIR)/signoff
 EQ_BUDGET_S ?= 3600
 EQ_CLOCKS := clk
-GLS_TEST ?= smoke
+GLS_TESTS ?= smoke reset_traffic commit_traffic spy
+GLS_ROUTED_TESTS ?= $(GLS_TESTS)
 GLS_SEED ?= 1
 GLS_TIMEOUT ?= 3600
 GLS_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -16,11 +17,13 @@ routed_netlist = $(or $(ROUTED_NETLIST_$(1)),$(abspath $(BUILD_DIR))/pnr/results
 
 EQ_SYNTH_RUNS := $(foreach build,$(BUILDS),$(SIGNOFF_DIR)/$(build)/eq-synth.result)
 EQ_ROUTED_RUNS := $(foreach build,$(BUILDS),$(SIGNOFF_DIR)/$(build)/eq-routed.result)
-GLS_RUNS := $(foreach build,$(BUILDS),$(SIGNOFF_DIR)/$(build)/gls-$(GLS_TEST).result)
+gls_runs = $(foreach build,$(BUILDS),$(foreach test,$(2),$(SIGNOFF_DIR)/$(build)/gls-$(1)-$(test).result))
+GLS_RUNS := $(call gls_runs,synth,$(GLS_TESTS))
+GLS_ROUTED_RUNS := $(call gls_runs,routed,$(GLS_ROUTED_TESTS))
 
-.PHONY: signoff lec lec-routed gls
-.SECONDARY: $(foreach build,$(BUILDS),$(foreach kind,synth routed gls,$(SIGNOFF_DIR)/$(build)/$(kind)/$(TOP).v))
-signoff: lec lec-routed gls
+.PHONY: signoff lec lec-routed gls gls-routed
+.SECONDARY: $(foreach build,$(BUILDS),$(foreach kind,synth routed gls-synth gls-routed,$(SIGNOFF_DIR)/$(build)/$(kind)/$(TOP).v))
+signoff: lec lec-routed gls gls-routed
 
 # $(1) target name, then the result files
 signoff_summary = cat /dev/null $(2) | awk '{ print } /^PASS/ { passed++ } /^FAIL/ { failed++ } \
@@ -34,6 +37,9 @@ lec-routed: $(EQ_ROUTED_RUNS)
 
 gls: $(GLS_RUNS)
 	@$(call signoff_summary,gls,$^)
+
+gls-routed: $(GLS_ROUTED_RUNS)
+	@$(call signoff_summary,gls-routed,$^)
 
 # synthesis as make synth does it, also writing the reference and the stages that
 # guide the proof; the netlist is the same
@@ -77,11 +83,11 @@ $(SIGNOFF_DIR)/%/synth/$(TOP).v: $(SIGNOFF_DIR)/%/synth/report.txt
 define routed_rule
 $(SIGNOFF_DIR)/$(1)/routed/$(TOP).v: $(wildcard $(call routed_netlist,$(1))) $(GLS_EMPTY_MODELS) \
 	$(SIGNOFF_DIR)/$(1)/synth/report.txt
-	@if [ ! -s "$(call routed_netlist,$(1))" ]; then echo "FAIL lec routed $(1) (no routed \
-	netlist $(call routed_netlist,$(1)); run make pnr or set ROUTED_NETLIST_$(1))"; exit 1; fi
+	@if [ ! -s "$(call routed_netlist,$(1))" ]; then echo "FAIL routed netlist $(1) (none at \
+	$(call routed_netlist,$(1)); run make pnr or set ROUTED_NETLIST_$(1))"; exit 1; fi
 	@layout_input=$$(dir $(call routed_netlist,$(1)))1_2_yosys.v; \
 	if [ -f $$$$layout_input ] && ! cmp -s $$$$layout_input $(SIGNOFF_DIR)/$(1)/synth/$(TOP).v; then \
-	echo "FAIL lec routed $(1) (the layout started from $$$$layout_input, which is not the \
+	echo "FAIL routed netlist $(1) (the layout started from $$$$layout_input, which is not the \
 	netlist of this RTL; run make pnr again)"; exit 1; fi
 	@mkdir -p $$(@D)
 	@awk 'FNR == NR { if ($$$$1 == "module") { name = $$$$2; sub(/[ (;].*/, "", name); empty[name] = 1 } next } \
@@ -91,22 +97,37 @@ endef
 $(foreach build,$(BUILDS),$(eval $(call routed_rule,$(build))))
 
 # the netlist takes the bench's parameters, and refuses values other than its build's
-$(SIGNOFF_DIR)/%/gls/$(TOP).v: $(SIGNOFF_DIR)/%/synth/report.txt
-	@mkdir -p $(@D)
-	@awk -v top=$(TOP) -v params="$(subst -G,,$(top_params_$*))" '{ print } \
-	!done && $$1 ~ "^module" && ($$2 == top || index($$2, top "(") == 1) { header = 1 } \
-	!done && header && /\);[ \t]*$$/ { n = split(params, list, " "); condition = ""; \
+# $(1) netlist kind (synth or routed)
+define gls_copy_rule
+$(SIGNOFF_DIR)/%/gls-$(1)/$(TOP).v: $(SIGNOFF_DIR)/%/$(1)/$(TOP).v
+	@mkdir -p $$(@D)
+	@awk -v top=$(TOP) -v params="$$(subst -G,,$$(top_params_$$*))" '{ print } \
+	!done && $$$$1 ~ "^module" && ($$$$2 == top || index($$$$2, top "(") == 1) { header = 1 } \
+	!done && header && /\);[ \t]*$$$$/ { n = split(params, list, " "); condition = ""; \
 	  for (i = 1; i <= n; i++) { split(list[i], pair, "="); \
 	    print "  parameter " pair[1] " = " pair[2] ";"; \
 	    condition = condition (i > 1 ? " || " : "") pair[1] " != " pair[2] } \
 	  print "  if (" condition ") begin : g_build_check"; \
-	  print "    $$error(\"this netlist is built with " params "\");"; \
+	  print "    $$$$error(\"this netlist is built with " params "\");"; \
 	  print "  end"; done = 1 } \
-	END { if (!done) exit 1 }' $(SIGNOFF_DIR)/$*/synth/$(TOP).v > $@.tmp && mv $@.tmp $@
+	END { if (!done) exit 1 }' $$< > $$@.tmp && mv $$@.tmp $$@
+endef
+$(eval $(call gls_copy_rule,synth))
+$(eval $(call gls_copy_rule,routed))
 
-$(SIGNOFF_DIR)/%/gls-$(GLS_TEST).result: $(SIGNOFF_DIR)/%/gls/$(TOP).v dv/top_gls.f $(SOURCES) \
+# the run's name keeps the label gls for the synthesized netlist
+gls_label_synth := gls
+gls_label_routed := gls-routed
+
+# $(1) netlist kind, $(2) test
+define gls_run_rule
+$(SIGNOFF_DIR)/%/gls-$(1)-$(2).result: $(SIGNOFF_DIR)/%/gls-$(1)/$(TOP).v dv/top_gls.f $(SOURCES) \
 	$(TEST_INPUTS) scripts/run_test.sh FORCE
-	@start=$$(date +%s); TEST_TIMEOUT=$(GLS_TIMEOUT) scripts/run_test.sh $@ $(@D)/gls-$(GLS_TEST).log \
-	"top $(GLS_TEST) $* gls $(GLS_SEED)" -- $(call gls_run,$(bench_params_$*) -f dv/top_gls.f $(GLS_CELL_MODELS) \
-	$(GLS_EMPTY_MODELS) $(gls_macro_models_$*) $<,$(GLS_SEED),$(call run_plusargs,$(GLS_TEST),$(GLS_SEED))); \
-	echo "$$(cat $@), $$(( $$(date +%s) - start )) s" > $@.tmp; mv $@.tmp $@
+	@start=$$$$(date +%s); TEST_TIMEOUT=$(GLS_TIMEOUT) scripts/run_test.sh $$@ $$(@D)/gls-$(1)-$(2).log \
+	"top $(2) $$* $(gls_label_$(1)) $(GLS_SEED)" -- $$(call gls_run,$$(bench_params_$$*) -f dv/top_gls.f \
+	$$(GLS_CELL_MODELS) $$(GLS_EMPTY_MODELS) $$(gls_macro_models_$$*) $$<,$(GLS_SEED),\
+	$$(call run_plusargs,$(2),$(GLS_SEED))); \
+	echo "$$$$(cat $$@), $$$$(( $$$$(date +%s) - start )) s" > $$@.tmp; mv $$@.tmp $$@
+endef
+$(foreach test,$(sort $(GLS_TESTS)),$(eval $(call gls_run_rule,synth,$(test))))
+$(foreach test,$(sort $(GLS_ROUTED_TESTS)),$(eval $(call gls_run_rule,routed,$(test))))

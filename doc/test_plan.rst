@@ -53,8 +53,9 @@ pass and its cover points below are hit.
        ID, valid dropped, gaps, dead lanes
      - rx ``crc_error``, ``framing_error``, ``valid_drop``, ``gap``,
        ``dead_lane``, ``late_gap``, ``false_word0``, ``index_flip_early``,
-       ``index_good_crc``, top ``crc_seed``, ``align_gaps``, ``late_gap``,
-       ``review_flip``, ``review_index``
+       ``index_good_crc``, ``skip_zero_index``, ``join_zero_index``, top
+       ``crc_seed``, ``align_gaps``, ``late_gap``, ``review_flip``,
+       ``review_index``, ``rx_words``, ``rx_zero_index``
    * - deskew and read point
      - every lane at every skew from 0 to 8, lanes 9 cycles early or late,
        read-point lane dies, the read point moving earlier by a skipped tick,
@@ -75,7 +76,9 @@ pass and its cover points below are hit.
      - rx ``late_rejoin``, ``rejoin_early8``, ``rejoin_exact8``,
        ``several_late``, ``slip_boundary``, ``jump_all``, ``jump_seven``,
        ``majority_tie``, ``lone_rejoin``, ``realign``, ``lane_enable``,
-       ``beyond_window``, ``flicker``, top ``realign_restart``,
+       ``beyond_window``, ``flicker``, ``realign_gap``, top ``realign_restart``,
+       ``realign_stretch``, ``rx_burst``, ``rx_shift``, ``rx_realign_storm``,
+       ``rx_ready_edge``, ``rx_fill_edge``, ``rx_lone_tick``,
        ``align_late_rejoin``, ``align_several_late``, ``align_exact8``,
        ``align_slip_boundary``, ``align_beyond_window``
    * - tower solver
@@ -171,12 +174,8 @@ The files ``wv_pkg.sv``, ``wv_crc_pkg.sv`` and ``wv_top.sv`` have no points,
 because they hold declarations, functions that are inlined into their callers,
 instances and continuous assignments only.
 
-The figures below were measured by ``make coverage`` on 140 Verilator runs of
-the four benches in both builds. Three of the runs failed (``top rx_stress``
-of the stripped build with seeds 5 and 6, on the receiver checker's FIFO
-overflow assertion, and ``top counter_saturation`` of the stripped build,
-stopped by the bench watchdog), so the target itself failed on that ground.
-Their coverage up to the stop is included.
+The figures below were measured by ``make coverage`` on the 186 Verilator runs
+of the four benches in both builds, all of which passed.
 
 .. list-table::
    :header-rows: 1
@@ -186,8 +185,8 @@ Their coverage up to the stop is included.
      - branches hit
      - result
    * - ``wv_align_startup.sv``
-     - 93 of 93 (100.0 %)
-     - 30 of 30 (100.0 %)
+     - 82 of 82 (100.0 %)
+     - 26 of 26 (100.0 %)
      - meets the bar
    * - ``wv_aligner.sv``
      - 197 of 197 (100.0 %)
@@ -210,8 +209,8 @@ Their coverage up to the stop is included.
      - none
      - no points
    * - ``wv_ctrl.sv``
-     - 112 of 112 (100.0 %)
-     - 33 of 34 (97.1 %)
+     - 111 of 111 (100.0 %)
+     - 34 of 34 (100.0 %)
      - meets the bar
    * - ``wv_deskew_fifo.sv``
      - 40 of 40 (100.0 %)
@@ -222,8 +221,8 @@ Their coverage up to the stop is included.
      - 24 of 24 (100.0 %)
      - meets the bar
    * - ``wv_lane_rx.sv``
-     - 96 of 96 (100.0 %)
-     - 50 of 50 (100.0 %)
+     - 101 of 101 (100.0 %)
+     - 52 of 52 (100.0 %)
      - meets the bar
    * - ``wv_link_rx.sv``
      - 9 of 9 (100.0 %)
@@ -274,19 +273,17 @@ Their coverage up to the stop is included.
      - 14 of 14 (100.0 %)
      - meets the bar
    * - ``wv_window_engine.sv``
-     - 54 of 54 (100.0 %)
+     - 67 of 67 (100.0 %)
      - 12 of 12 (100.0 %)
      - meets the bar
    * - all files
-     - 1352 of 1353 (99.9 %)
-     - 363 of 364 (99.7 %)
+     - 1,358 of 1,359 (99.9 %)
+     - 362 of 362 (100.0 %)
      - meets the bar
 
 The missed line is the empty ``default`` arm of the staging word decode in
 ``wv_coef_bank``, which the address decode never reaches, because it refuses
-word offset 3. The missed branch is the last ``else`` of the APB handshake in
-``wv_ctrl``, which needs a second setup cycle after an accepted setup, and the
-APB protocol has none. Both are left in the count.
+word offset 3. It is left in the count.
 
 Cover points
 ------------

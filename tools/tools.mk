@@ -7,7 +7,7 @@ sim_run = $(POPPY) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) -
 # synthesis
 GATESYN ?= gatesyn
 SYN_THREADS ?= 2
-syn_lint = $(GATESYN) lint --top wv_top --rules chip --no-latches --portable $(1)
+syn_lint = $(GATESYN) lint --top $(1) --rules chip --no-latches --portable $(2)
 syn_run = $(GATESYN) tools/synth.tcl $(1)
 syn_estimate = sed -n -e 's/^Note: \[FLOW-040\] /layout estimate              /p'
 

@@ -6,21 +6,30 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
+# the trigger processor's two builds, and the classifier's build
 TOP := wv_top
-BUILDS := default stripped
+TP_BUILDS := default stripped
+BUILDS := $(TP_BUILDS) classifier
 RTL_DIR ?= rtl
 rtl_list = $(RTL_DIR)/wv_$(1).f
+top_default := $(TOP)
+top_stripped := $(TOP)
+top_classifier := wv_bdt_top
 
-# parameters of wv_top, and of the top-level bench in the stripped build
+# parameters of the top, and of the top-level bench in the stripped build
 top_params_default := -GEG_EN=1 -GSPY_EN=1
 top_params_stripped := -GEG_EN=0 -GSPY_EN=0
+top_params_classifier :=
 bench_params_default :=
 bench_params_stripped := -GEG_EN=0 -GSPY_EN=0
+bench_params_classifier :=
 
 # simulation models of library macros, read only where the macros are mapped
 MACRO_MODELS := dv/models/wv_fakeram7_128x64.sv
 MACRO_CELLS := fakeram7_128x64
 MACRO_DEFINE := WV_SYNTH_MACROS
+macro_options = $(if $(filter $(TP_BUILDS),$(1)),-D $(MACRO_DEFINE) \
+	$(foreach model,$(MACRO_MODELS),--ours $(model)) $(foreach cell,$(MACRO_CELLS),--blackbox $(cell)))
 
 SOURCES := $(shell find rtl dv lint -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 
@@ -44,12 +53,12 @@ lint: $(LINT_VERILATOR) $(LINT_SLANG)
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@$(call check,lint verilator $*,$(BUILD_DIR)/lint/verilator-$*.log,\
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(top_params_$*) \
+	$(VERILATOR) --lint-only -Wall --top-module $(top_$*) $(top_params_$*) \
 	lint/verilator.vlt -f $(call rtl_list,$*))
 
 $(LINT_SLANG): lint-slang-%:
 	@$(call check,lint slang $*,$(BUILD_DIR)/lint/slang-$*.log,\
-	$(SLANG) --top $(TOP) $(top_params_$*) -f lint/slang.f -f $(call rtl_list,$*))
+	$(SLANG) --top $(top_$*) $(top_params_$*) -f lint/slang.f -f $(call rtl_list,$*))
 
 # elaboration by synthesis, with the macros mapped
 ELAB_RUNS := $(addprefix elab-,$(BUILDS))
@@ -58,9 +67,7 @@ elab: $(ELAB_RUNS)
 
 $(ELAB_RUNS): elab-%:
 	@$(call check,elab $*,$(BUILD_DIR)/elab/$*.log,\
-	$(call syn_lint,$(top_params_$*) -D $(MACRO_DEFINE) \
-	$(foreach model,$(MACRO_MODELS),--ours $(model)) \
-	$(foreach cell,$(MACRO_CELLS),--blackbox $(cell)) -f $(call rtl_list,$*)))
+	$(call syn_lint,$(top_$*),$(top_params_$*) $(call macro_options,$*) -f $(call rtl_list,$*)))
 
 # test runs, one a line of dv/tests.list
 # make fragments of the testbench add the files that the runs read to TEST_INPUTS
@@ -76,7 +83,7 @@ export KNOWN_FAILURES
 FILTER ?=
 TEST_LINES := $(shell awk -v filter='$(FILTER)' '{ sub(/\#.*/, "") } NF == 0 { next } \
 	index($$0, filter) == 0 { next } \
-	NF == 5 && $$3 ~ /^(default|stripped)$$/ && $$4 ~ /^(verilator|sim)$$/ && $$5 ~ /^[0-9]+$$/ \
+	NF == 5 && $$3 ~ /^(default|stripped|classifier)$$/ && $$4 ~ /^(verilator|sim)$$/ && $$5 ~ /^[0-9]+$$/ \
 	{ print $$1 "," $$2 "," $$3 "," $$4 "," $$5; next } { print "invalid,line" NR }' $(TEST_LIST))
 
 comma := ,
@@ -96,7 +103,8 @@ endef
 $(foreach build,$(BUILDS),$(eval $(call verilator_build_rule,$(build))))
 
 # plusargs of every run, the last for the bench's APB host
-run_plusargs = +test=$(1) +seed=$(2) +wv_regs=$(CURDIR)/sw/wv_regs.h +vectors=$(abspath $(BUILD_DIR))/vectors
+run_plusargs = +test=$(1) +seed=$(2) +wv_regs=$(CURDIR)/sw/wv_regs.h \
+	+wv_bdt_regs=$(CURDIR)/sw/wv_bdt_regs.h +vectors=$(abspath $(BUILD_DIR))/vectors
 
 verilator_prerequisites = $(call verilator_dir,$(1),$(3))/status
 verilator_command = --build-status $(call verilator_dir,$(1),$(3))/status -- \
@@ -156,9 +164,10 @@ $(BUILD_DIR)/synth/%/report.txt: $(SOURCES) $(SDC) tools/synth.tcl
 	@mkdir -p $(@D)
 	@rm -f $@
 	@if [ -z "$(FLOW_HOME)" ]; then echo "FAIL synth $* (FLOW_HOME is not set)"; exit 1; fi
-	@$(call syn_run,build=$* top=$(TOP) list=$(call rtl_list,$*) sdc=$(SDC) out=$(@D) \
+	@$(call syn_run,build=$* top=$(top_$*) list=$(call rtl_list,$*) sdc=$(SDC) out=$(@D) \
 	threads=$(SYN_THREADS) parameters="$(subst -G,,$(top_params_$*))" defines=$(MACRO_DEFINE) \
-	std_libs="$(SYN_STD_LIBS)" macro_libs="$(SYN_MACRO_LIBS)" dont_use="$(SYN_DONT_USE)") \
+	std_libs="$(SYN_STD_LIBS)" macro_libs="$(if $(filter $(TP_BUILDS),$*),$(SYN_MACRO_LIBS))" \
+	dont_use="$(SYN_DONT_USE)") \
 	> $(@D)/synth.log 2>&1 || { echo "FAIL synth $* (see $(@D)/synth.log)"; exit 1; }
 	@$(syn_estimate) $(@D)/synth.log >> $@
 

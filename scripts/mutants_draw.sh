@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: scripts/mutants_draw.sh [--follow] SEED [ROWS_PER_CLASS]
+# MUTANT_BLOCK=classifier draws from the classifier's units into its own table
 # --follow moves each row to the one line that still holds its text, and takes out a row
 # whose text is on no line or on several; then rows are drawn until each class has its count
 set -euo pipefail
@@ -12,7 +13,12 @@ if [[ ${1:-} == --follow ]]; then
 fi
 seed=${1:?usage: mutants_draw.sh [--follow] SEED [ROWS_PER_CLASS]}
 per_class=${2:-15}
-table=${MUTANT_TABLE:-dv/mutants.tsv}
+block=${MUTANT_BLOCK:-trigger}
+case $block in
+trigger) table=${MUTANT_TABLE:-dv/mutants.tsv} ;;
+classifier) table=${MUTANT_TABLE:-dv/mutants_classifier.tsv} ;;
+*) echo "mutants_draw.sh: MUTANT_BLOCK is trigger or classifier" >&2; exit 2 ;;
+esac
 work=${MUTANT_DIR:-build/mutants}/draw
 mkdir -p "$work"
 
@@ -49,7 +55,8 @@ fi
 # candidate lines: file, line, class, build, text
 awk -v OFS='\t' '
   BEGIN {
-    split("wv_ctrl.sv wv_counters.sv wv_reset_sync.sv wv_aligner.sv wv_align_startup.sv wv_tick_vote.sv", list)
+    split("wv_ctrl.sv wv_counters.sv wv_reset_sync.sv wv_aligner.sv wv_align_startup.sv wv_tick_vote.sv " \
+      "wv_bdt_ctrl.sv", list)
     for (k in list) control_file[list[k]] = 1
     split("valid ready pready pending enable en state count ptr wptr rptr index sending first last done " \
       "commit busy arm push pop load sync fail stretch adopt realign configured epoch lap clear accept copy " \
@@ -86,7 +93,8 @@ awk -v OFS='\t' '
       rest = substr(rest, RSTART + RLENGTH)
     }
     print FILENAME, FNR, class, build, code
-  }' $(LC_ALL=C ls rtl/*.sv | grep -v -E '_pkg\.sv$') >"$work/candidates.tsv"
+  }' $(LC_ALL=C ls rtl/*.sv | grep -v -E '_pkg\.sv$' |
+  if [[ $block == classifier ]]; then grep -E '/wv_bdt_'; else grep -v -E '/wv_bdt_'; fi) >"$work/candidates.tsv"
 
 # the row test: the unit bench where there is one, else the top-level test nearest the unit
 test_of() {
@@ -105,6 +113,11 @@ test_of() {
   spy | ram_sp) echo top spy ;;
   reset_sync) echo top reset_traffic ;;
   ctrl) echo top regs ;;
+  bdt_tree_slot | bdt_engine | bdt_score) echo bdt_engine random ;;
+  bdt_frame_rx) echo bdt_top errors ;;
+  bdt_ctrl) echo bdt_top regs ;;
+  bdt_model_store) echo bdt_top commit_boundary ;;
+  bdt_*) echo bdt_top random ;;
   *) echo top random ;;
   esac
 }
@@ -125,19 +138,23 @@ for class in control datapath; do
 
       # the fault must build, on a copy of the RTL
       rm -rf "$work/rtl" && cp -r rtl "$work/rtl"
-      sed -i -e "s|^rtl/|$work/rtl/|" "$work"/rtl/*.f
+      sed -i -e "s|^\(-f \)\?rtl/|\1$work/rtl/|" "$work"/rtl/*.f
       LINE=$line OLD=$old NEW=$new awk 'FNR == ENVIRON["LINE"] { at = index($0, ENVIRON["OLD"])
         $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) } 1' \
         "$file" >"$work/$file"
-      parameters=(-GEG_EN=1 -GSPY_EN=1)
-      [[ $build == default ]] || parameters=(-GEG_EN=0 -GSPY_EN=0)
-      verilator --lint-only --top-module wv_top "${parameters[@]}" lint/verilator.vlt \
+      [[ $block == classifier ]] && build=classifier
+      case $build in
+      default) top=(--top-module wv_top -GEG_EN=1 -GSPY_EN=1) ;;
+      stripped) top=(--top-module wv_top -GEG_EN=0 -GSPY_EN=0) ;;
+      classifier) top=(--top-module wv_bdt_top) ;;
+      esac
+      verilator --lint-only "${top[@]}" lint/verilator.vlt \
         -f "$work/rtl/wv_$build.f" </dev/null >"$work/lint.log" 2>&1 || continue
 
       unit=${file#rtl/wv_}
       unit=${unit%.sv}
       read -r bench test < <(test_of "$unit" "$old")
-      [[ $build == default ]] || read -r bench test <<<"top random"
+      [[ $build == stripped ]] && read -r bench test <<<"top random"
       last=$((last + 1))
       printf '%d\t%s\t%s\t%s\t%d\t%s\t%s\t%s\t%s\t%s\tsim\t1\n' \
         $last "$unit" $class "$file" "$line" "$old" "$new" "$bench" "$test" "$build" >>"$work/rows.tsv"

@@ -44,7 +44,7 @@ baseline() {
 mutant() {
   local id=$1 folder=$work/$1 unit class file line old new bench test build simulator seed
   IFS=$'\t' read -r _ unit class file line old new bench test build simulator seed < <(row "$id")
-  local run="$bench $test $build $simulator $seed" seconds result parameters
+  local run="$bench $test $build $simulator $seed" seconds result top
   rm -rf "$folder" && mkdir -p "$folder"
   verdict() { printf '%s\t%s\n' "$1" "$2" >"$folder/verdict"; }
 
@@ -53,7 +53,7 @@ mutant() {
     return
   fi
   cp -r rtl "$folder/rtl"
-  sed -i -e "s|^rtl/|$folder/rtl/|" "$folder"/rtl/*.f
+  sed -i -e "s|^\(-f \)\?rtl/|\1$folder/rtl/|" "$folder"/rtl/*.f
   LINE=$line OLD=$old NEW=$new awk 'FNR == ENVIRON["LINE"] { at = index($0, ENVIRON["OLD"])
     $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) } 1' \
     "$file" >"$folder/$file"
@@ -61,9 +61,12 @@ mutant() {
     verdict "no verdict" "the fault left $file as it was"
     return
   fi
-  parameters=(-GEG_EN=1 -GSPY_EN=1)
-  [[ $build == default ]] || parameters=(-GEG_EN=0 -GSPY_EN=0)
-  if ! verilator --lint-only --top-module wv_top "${parameters[@]}" lint/verilator.vlt \
+  case $build in
+  default) top=(--top-module wv_top -GEG_EN=1 -GSPY_EN=1) ;;
+  stripped) top=(--top-module wv_top -GEG_EN=0 -GSPY_EN=0) ;;
+  *) top=(--top-module wv_bdt_top) ;;
+  esac
+  if ! verilator --lint-only "${top[@]}" lint/verilator.vlt \
     -f "$folder/rtl/wv_$build.f" >"$folder/lint.log" 2>&1; then
     verdict no-build "see $folder/lint.log"
     return
@@ -150,7 +153,7 @@ for verdict in killed survived timeout no-build "line gone" "no baseline" "no ve
   ((${counts[$verdict]:-0})) && summary+=" $verdict ${counts[$verdict]},"
 done
 if ((failed)); then
-  echo "FAIL mutants: ${summary%,}"
+  echo "FAIL mutants of $table: ${summary%,}"
   exit 1
 fi
-echo "PASS mutants: ${summary%,}"
+echo "PASS mutants of $table: ${summary%,}"

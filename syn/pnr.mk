@@ -8,7 +8,7 @@ pnr_stage_dir = $(PNR_WORK)/$(1)/asap7/$(TOP)/$(2)
 pnr_macros_default := 1
 pnr_macros_stripped := 0
 
-PNR_RUNS := $(foreach build,$(BUILDS),$(BUILD_DIR)/pnr/$(build)/checks.txt)
+PNR_RUNS := $(foreach build,$(TP_BUILDS),$(BUILD_DIR)/pnr/$(build)/checks.txt)
 .PHONY: pnr
 pnr: $(PNR_RUNS)
 	@cat $^

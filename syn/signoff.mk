@@ -15,14 +15,14 @@ gls_macro_models_stripped :=
 # routed netlists, by default where the layout leaves them
 routed_netlist = $(or $(ROUTED_NETLIST_$(1)),$(abspath $(BUILD_DIR))/pnr/results/asap7/$(TOP)/$(1)/6_final.v)
 
-EQ_SYNTH_RUNS := $(foreach build,$(BUILDS),$(SIGNOFF_DIR)/$(build)/eq-synth.result)
-EQ_ROUTED_RUNS := $(foreach build,$(BUILDS),$(SIGNOFF_DIR)/$(build)/eq-routed.result)
-gls_runs = $(foreach build,$(BUILDS),$(foreach test,$(2),$(SIGNOFF_DIR)/$(build)/gls-$(1)-$(test).result))
+EQ_SYNTH_RUNS := $(foreach build,$(TP_BUILDS),$(SIGNOFF_DIR)/$(build)/eq-synth.result)
+EQ_ROUTED_RUNS := $(foreach build,$(TP_BUILDS),$(SIGNOFF_DIR)/$(build)/eq-routed.result)
+gls_runs = $(foreach build,$(TP_BUILDS),$(foreach test,$(2),$(SIGNOFF_DIR)/$(build)/gls-$(1)-$(test).result))
 GLS_RUNS := $(call gls_runs,synth,$(GLS_TESTS))
 GLS_ROUTED_RUNS := $(call gls_runs,routed,$(GLS_ROUTED_TESTS))
 
 .PHONY: signoff lec lec-routed gls gls-routed
-.SECONDARY: $(foreach build,$(BUILDS),$(foreach kind,synth routed gls-synth gls-routed,$(SIGNOFF_DIR)/$(build)/$(kind)/$(TOP).v))
+.SECONDARY: $(foreach build,$(TP_BUILDS),$(foreach kind,synth routed gls-synth gls-routed,$(SIGNOFF_DIR)/$(build)/$(kind)/$(TOP).v))
 signoff: lec lec-routed gls gls-routed
 
 # $(1) target name, then the result files
@@ -94,7 +94,7 @@ $(SIGNOFF_DIR)/$(1)/routed/$(TOP).v: $(wildcard $(call routed_netlist,$(1))) $(G
 	skip { if (/;/) skip = 0; next } ($$$$1 in empty) { if (!/;/) skip = 1; next } { print }' \
 	$(GLS_EMPTY_MODELS) $(call routed_netlist,$(1)) > $$@.tmp && mv $$@.tmp $$@
 endef
-$(foreach build,$(BUILDS),$(eval $(call routed_rule,$(build))))
+$(foreach build,$(TP_BUILDS),$(eval $(call routed_rule,$(build))))
 
 # the netlist takes the bench's parameters, and refuses values other than its build's
 # $(1) netlist kind (synth or routed)

@@ -13,6 +13,7 @@ rtl/wv_bdt_score.sv
 
 // model and control
 rtl/wv_bdt_model_store.sv
+rtl/wv_bdt_counters.sv
 rtl/wv_bdt_ctrl.sv
 
 // output

@@ -1,0 +1,7 @@
+`include "wv_bdt_test_smoke.svh"
+`include "wv_bdt_test_random.svh"
+`include "wv_bdt_test_errors.svh"
+`include "wv_bdt_test_regs.svh"
+`include "wv_bdt_test_counters.svh"
+`include "wv_bdt_test_unconfigured.svh"
+`include "wv_bdt_test_reset_traffic.svh"

@@ -24,6 +24,11 @@ bench_params_default :=
 bench_params_stripped := -GEG_EN=0 -GSPY_EN=0
 bench_params_classifier :=
 
+# benches of the classifier at a small forest of deep trees, in the event-driven simulator only
+bench_params_classifier_deep := -GNUM_TREES=3 -GTREE_DEPTH=7
+list_build_classifier_deep := classifier
+bench_rtl_list = $(call rtl_list,$(or $(list_build_$(1)),$(1)))
+
 # simulation models of library macros, read only where the macros are mapped
 MACRO_MODELS := dv/models/wv_fakeram7_128x64.sv
 MACRO_CELLS := fakeram7_128x64
@@ -83,7 +88,7 @@ export KNOWN_FAILURES
 FILTER ?=
 TEST_LINES := $(shell awk -v filter='$(FILTER)' '{ sub(/\#.*/, "") } NF == 0 { next } \
 	index($$0, filter) == 0 { next } \
-	NF == 5 && $$3 ~ /^(default|stripped|classifier)$$/ && $$4 ~ /^(verilator|sim)$$/ && $$5 ~ /^[0-9]+$$/ \
+	NF == 5 && $$3 ~ /^(default|stripped|classifier|classifier_deep)$$/ && $$4 ~ /^(verilator|sim)$$/ && $$5 ~ /^[0-9]+$$/ \
 	{ print $$1 "," $$2 "," $$3 "," $$4 "," $$5; next } { print "invalid,line" NR }' $(TEST_LIST))
 
 comma := ,
@@ -112,7 +117,7 @@ verilator_command = --build-status $(call verilator_dir,$(1),$(3))/status -- \
 	+verilator+rand+reset+2 +verilator+seed+$(5) +verilator+error+limit+1000
 
 sim_prerequisites = $(SOURCES)
-sim_command = -- $(call sim_run,$(bench_params_$(3)) -f $(call rtl_list,$(3)) -f dv/$(1).f,$(5),\
+sim_command = -- $(call sim_run,$(bench_params_$(3)) -f $(call bench_rtl_list,$(3)) -f dv/$(1).f,$(5),\
 	$(call run_plusargs,$(2),$(5)))
 
 # $(1) bench, $(2) test, $(3) build, $(4) simulator, $(5) seed

@@ -340,7 +340,8 @@ at once. ``STATUS.COMMIT_PENDING`` is set in the cycles w + 1 to e.
 While ``COMMIT_PENDING`` is set, a write to the model window, to ``JET_BIAS``
 or ``EG_BIAS``, or to ``CTRL`` with ``COMMIT`` set waits with ``pready`` low
 and completes in cycle e + 1. Reads, including reads of the staging copy, and
-every other transfer are not held. So a staging write never changes the copy in
+every other transfer are not held. A transfer that completes with PSLVERR is
+never held. So a staging write never changes the copy in
 progress, and a second commit applies from the frames after its own completion.
 A held transfer completes at most 2D + 29 cycles after w.
 

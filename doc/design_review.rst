@@ -229,3 +229,103 @@ reasons given, and stand in the README's known issues.
      - minor
      - Every tick whose 16 rows were read is sent in t_T + 22.
      - rx ``realign``, top ``realign``, ``realign_restart``
+
+Candidate classifier
+--------------------
+
+The classifier's plan was reviewed in the same way before its RTL, and the
+changes made while it was specified (the latency, the commit cut-off at a
+frame's first slot and the zeroing of results in the framer) were reviewed
+again by a reviewer new to it. Test names are those of ``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-C1
+     - H_T is 26 bits, and a 12-bit float code with a 4-bit exponent reaches
+       only 2^23, so a large H_T wraps to a small code or saturates silently.
+     - serious
+     - Energies up to 23 bits are coded directly, and H_T after a right shift
+       by 3.
+     - bdt_top ``features`` (every power of two and full scale of each coded
+       field), the feature unit's checker
+   * - DR-C2
+     - A commit copied at once after the last candidate has left the tree
+       levels but not the score stage gives it old leaves with a new bias
+       under the old epoch.
+     - minor
+     - The copy is made at once only when no frame slot is anywhere from the
+       input register to the score stage.
+     - bdt_top ``commit_drain``, the model store's checker
+   * - DR-C3
+     - A first commit three cycles before a frame's word 0 reaches its first
+       candidate by the staggered copy while an arrival rule calls the frame
+       unconfigured.
+     - minor
+     - One rule for every commit: it applies to every frame whose first slot
+       is its access cycle or later. Epoch and configured bit travel with the
+       frame.
+     - bdt_top ``commit_boundary``, ``unconfigured``
+   * - DR-C4
+     - One bit error in the index of word 0 loses the whole frame.
+     - minor
+     - A word with index k outside a running frame starts a frame back-dated
+       by k cycles unless that start falls inside the previous frame. A word 0
+       inside a running frame is a framing error, and its frame is counted as
+       lost.
+     - bdt_top ``back_dated``, ``errors``
+   * - DR-C5
+     - Jets and e/γ clusters are in the tree levels in the same cycle, so one
+       class select for the engine scores jets with e/γ nodes.
+     - minor
+     - Each candidate carries its class bit through every stage, and each
+       stage selects that class's nodes.
+     - bdt_top ``classes``, bdt_engine tests at three sizes, the engine's
+       checker
+   * - DR-C6
+     - L grows with the tree depth, so a large depth breaks the latency
+       budget and the model size.
+     - minor
+     - TREE_DEPTH is at most 7, and L is 11 for every depth from 1 to 7.
+     - every bdt_top test (the port checker's fixed latency), bdt_engine at
+       depths 1, 4 and 7
+   * - RC-1
+     - A commit written just after a frame's first slot, with the next frame
+       due in the last cycle before an at-once copy, holds APB writes for
+       2D + 29 cycles, longer than the bound first stated.
+     - minor
+     - The specification states the bound 2D + 29.
+     - bdt_top ``commit_held``, the model store's checker
+   * - RC-2
+     - A word 0 whose index is corrupted to k after a gap of k or more cycles
+       starts a frame k cycles early, and the rest of the frame is misplaced.
+     - minor
+     - None. Confirming a start with the next word would cost a cycle and
+       another rule. The specification states the outcome, which is a
+       flagged frame and strays.
+     - bdt_top ``back_dated``
+   * - RC-3
+     - The tail of a frame cut by reset can start a back-dated frame, and an
+       output frame on the pins is cut short, while the specification said
+       that a frame cut by reset is not sent.
+     - minor
+     - The specification states both outcomes.
+     - bdt_top ``reset_mid``, ``reset_traffic``
+   * - RC-4
+     - Whether the slots of frames cut by reset delay an at-once copy after
+       reset was not defined.
+     - minor
+     - Reset ends every frame, and its slots no longer count.
+     - bdt_top ``reset_mid``
+   * - RC-5
+     - A word of a running frame whose index is corrupted to 0 is counted as
+       a lost frame although none was lost.
+     - minor
+     - The specification defines ``LOST_FRAMES`` as counting such words.
+     - bdt_top ``back_dated``, ``counters``

@@ -1,6 +1,4 @@
-// index errors on words 0 and 1 with and without a gap before the frame, a frame short of a word
-// followed at once by the next one, words 0 inside a running frame, lone words either side of the
-// previous frame's end, and strays; each case is counted against Frame start and Running frame
+// index errors, missing words, early frames and strays, counted case by case
 class wv_bdt_test_back_dated extends wv_bdt_directed_test;
 
   longint unsigned seen[COUNTERS];
@@ -19,31 +17,33 @@ class wv_bdt_test_back_dated extends wv_bdt_directed_test;
     end
   endtask
 
-  // the counter changes that the case's words make, with the frames before and after it
+  // counts include the frames before and after the case
   task expect_counts(string what, int frames, int framing, int strays, int lost);
     longint unsigned prior[COUNTERS] = seen;
     settle();
     read_counters();
-    check(seen[FRAMES_IN] - prior[FRAMES_IN] == frames &&
+    check(
+        seen[FRAMES_IN] - prior[FRAMES_IN] == frames &&
           seen[FRAMES_OUT] - prior[FRAMES_OUT] == frames &&
           seen[FRAMING_ERR] - prior[FRAMING_ERR] == framing &&
           seen[CRC_ERR] == prior[CRC_ERR] &&
           seen[STRAYS] - prior[STRAYS] == strays &&
-          seen[LOST_FRAMES] - prior[LOST_FRAMES] == lost, $sformatf(
-          "%s: frames in %0d out %0d, framing errors %0d, CRC errors %0d, strays %0d, lost %0d; expected %0d, %0d, %0d, 0, %0d, %0d",
-          what,
-          seen[FRAMES_IN] - prior[FRAMES_IN],
-          seen[FRAMES_OUT] - prior[FRAMES_OUT],
-          seen[FRAMING_ERR] - prior[FRAMING_ERR],
-          seen[CRC_ERR] - prior[CRC_ERR],
-          seen[STRAYS] - prior[STRAYS],
-          seen[LOST_FRAMES] - prior[LOST_FRAMES],
-          frames,
-          frames,
-          framing,
-          strays,
-          lost
-          ));
+          seen[LOST_FRAMES] - prior[LOST_FRAMES] == lost,
+        $sformatf(
+        "%s: frames in %0d out %0d, framing errors %0d, CRC errors %0d, strays %0d, lost %0d; expected %0d, %0d, %0d, 0, %0d, %0d",
+        what,
+        seen[FRAMES_IN] - prior[FRAMES_IN],
+        seen[FRAMES_OUT] - prior[FRAMES_OUT],
+        seen[FRAMING_ERR] - prior[FRAMING_ERR],
+        seen[CRC_ERR] - prior[CRC_ERR],
+        seen[STRAYS] - prior[STRAYS],
+        seen[LOST_FRAMES] - prior[LOST_FRAMES],
+        frames,
+        frames,
+        framing,
+        strays,
+        lost
+        ));
     cases++;
   endtask
 
@@ -55,7 +55,6 @@ class wv_bdt_test_back_dated extends wv_bdt_directed_test;
     return env.stim.random_frame();
   endfunction
 
-  // a good frame, then the given idle cycles
   function void lead(int gap);
     push_words(clean(), 0, WORDS - 1);
     env.lane.push_idle(gap);
@@ -65,8 +64,8 @@ class wv_bdt_test_back_dated extends wv_bdt_directed_test;
     push_words(clean(), 0, WORDS - 1);
   endfunction
 
-  // word 0 with index k = 2^bit starts the frame k slots early after a gap of k or more, and the
-  // last k words are strays; closer to the previous frame it is a stray and word 1 starts the frame
+  // after k idle cycles or more, word 0 with index k starts the frame early and the last k words
+  // are strays. Closer to the previous frame it is a stray, and word 1 starts the frame.
   task word0_index(int bit_index, int gap);
     wv_bdt_frame frame = clean();
     int k = 1 << bit_index;
@@ -84,11 +83,11 @@ class wv_bdt_test_back_dated extends wv_bdt_directed_test;
     frame.data[1][60+bit_index] ^= 1'b1;
     push_words(frame, 0, WORDS - 1);
     tail();
-    expect_counts($sformatf("word 1 with index %0d after %0d idle cycles", 1 ^ (1 << bit_index), gap),
-                  3, 1, 0, bit_index == 0);
+    expect_counts($sformatf("word 1 with index %0d after %0d idle cycles", 1 ^ (1 << bit_index), gap
+                  ), 3, 1, 0, bit_index == 0);
   endtask
 
-  // one word left out and the next frame sent at once, so its word 0 takes the last slot
+  // next frame's word 0 in the last slot
   task dropped(int word, int gap);
     wv_bdt_frame frame = clean();
     lead(gap);
@@ -99,14 +98,14 @@ class wv_bdt_test_back_dated extends wv_bdt_directed_test;
     if (word > 0) begin
       expect_counts($sformatf("word %0d missing, next frame at once", word), 3, 1, WORDS - 1, 1);
     end else if (gap > 0) begin
-      expect_counts($sformatf("word 0 missing after %0d idle cycles, next frame at once", gap), 4, 1,
-                    0, 0);
+      expect_counts($sformatf("word 0 missing after %0d idle cycles, next frame at once", gap), 4,
+                    1, 0, 0);
     end else begin
       expect_counts("word 0 missing right after a frame, next frame at once", 3, 0, WORDS - 1, 0);
     end
   endtask
 
-  // a frame cut after the given number of words by the next frame
+  // next frame's word 0 in the given slot
   task early_start(int position);
     wv_bdt_frame frame = clean();
     lead(env.rng.range(0, 3));
@@ -126,16 +125,18 @@ class wv_bdt_test_back_dated extends wv_bdt_directed_test;
     expect_counts($sformatf("word %0d with index 0", word), 3, 1, 0, 1);
   endtask
 
-  // a word with index k, the given cycles after the previous frame's word-15 slot
+  // lone word after the previous frame's word-15 slot
   task lone(int index, int after);
     lead(after - 1);
     env.lane.push_word({4'(index), 60'(env.rng.next64())}, 4'(env.rng.next64()));
     env.lane.push_idle(20);
     tail();
     if (after <= index) begin
-      expect_counts($sformatf("word %0d alone, %0d cycles after a frame", index, after), 2, 0, 1, 0);
+      expect_counts($sformatf("word %0d alone, %0d cycles after a frame", index, after), 2, 0, 1,
+                    0);
     end else begin
-      expect_counts($sformatf("word %0d alone, %0d cycles after a frame", index, after), 3, 1, 0, 0);
+      expect_counts($sformatf("word %0d alone, %0d cycles after a frame", index, after), 3, 1, 0,
+                    0);
     end
   endtask
 
@@ -146,10 +147,11 @@ class wv_bdt_test_back_dated extends wv_bdt_directed_test;
     env.lane.push_idle(1);
     push_words(frame, word + 1, WORDS - 1);
     tail();
-    expect_counts($sformatf("rx_valid low in slot %0d after %0d idle cycles", word, gap), 3, 1, 0, 0);
+    expect_counts($sformatf("rx_valid low in slot %0d after %0d idle cycles", word, gap), 3, 1, 0,
+                  0);
   endtask
 
-  // words with index 15 after a frame are strays until the sixteenth, which starts a frame
+  // the sixteenth word with index 15 starts a frame
   task strays(int count);
     lead(0);
     repeat (count) env.lane.push_word({4'hF, 60'(env.rng.next64())}, 4'(env.rng.next64()));
@@ -194,9 +196,16 @@ class wv_bdt_test_back_dated extends wv_bdt_directed_test;
     strays(16);
     env.drain();
     env.check_counters();
-    check(cases >= 60 && env.model.stat("back-dated") > 0 && env.model.stat("lost") > 0,
-          $sformatf("back_dated: %0d cases, %0d back-dated frames, %0d lost", cases,
-                    env.model.stat("back-dated"), env.model.stat("lost")));
+    check(cases >= 60 && env.model.stat("back-dated") > 0 && env.model.stat("lost") > 0, $sformatf(
+          "back_dated: %0d cases, %0d back-dated frames, %0d lost",
+          cases,
+          env.model.stat(
+              "back-dated"
+          ),
+          env.model.stat(
+              "lost"
+          )
+          ));
   endtask
 
 endclass

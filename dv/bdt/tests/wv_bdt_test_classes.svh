@@ -1,6 +1,4 @@
-// back-to-back frames with every candidate valid, under jet and e/g forests, thresholds and shifts
-// chosen so that a candidate scored with the other class's nodes, leaves, bias, threshold or shift
-// gets another result
+// frames whose results change when a candidate is scored with any part of the other class
 class wv_bdt_test_classes extends wv_bdt_directed_test;
 
   localparam int FRAMES = 12;
@@ -14,7 +12,6 @@ class wv_bdt_test_classes extends wv_bdt_directed_test;
     max_cycles = 100000;
   endfunction
 
-  // the score with the nodes, leaves and bias of the given classes
   function int mixed_score(wv_bdt_forest forest, int nodes, int leaves, int bias,
                            wv_bdt_features_t x);
     int total = signed_value(32'(forest.bias[bias]), 16);
@@ -34,13 +31,18 @@ class wv_bdt_test_classes extends wv_bdt_directed_test;
     int other = 1 - c;
     wv_bdt_features_t x = candidate_features(p, payload, region_et, em_et, ht);
     bit [8:0] own = result_with(mixed_score(forest, c, c, c, x), c);
-    return own != result_with(mixed_score(forest, other, c, c, x), c) &&
-        own != result_with(mixed_score(forest, c, other, c, x), c) &&
-        own != result_with(mixed_score(forest, c, c, other, x), c) &&
-        own != result_with(mixed_score(forest, c, c, c, x), other);
+    return own != result_with(
+        mixed_score(forest, other, c, c, x), c
+    ) && own != result_with(
+        mixed_score(forest, c, other, c, x), c
+    ) && own != result_with(
+        mixed_score(forest, c, c, other, x), c
+    ) && own != result_with(
+        mixed_score(forest, c, c, c, x), other
+    );
   endfunction
 
-  // random candidates, each drawn again until its result depends on its class in every part
+  // candidates are drawn again until each part of the class matters, null when none is found
   function wv_bdt_frame bound_frame(wv_bdt_forest forest);
     wv_bdt_frame frame = env.stim.random_frame();
     bit [22:0] region_et = frame.data[0][54:32];
@@ -54,8 +56,10 @@ class wv_bdt_test_classes extends wv_bdt_directed_test;
         if (p < JETS) payload[30] = 1'b1;
         else payload[50] = 1'b1;
         tries++;
-      end while (!class_bound(forest, p, payload, region_et, em_et, ht) && tries < TRIES);
-      check(tries < TRIES, $sformatf("bench: no candidate %0d found whose result depends on its class", p));
+      end while (!class_bound(
+          forest, p, payload, region_et, em_et, ht
+      ) && tries < TRIES);
+      if (tries == TRIES) return null;
       frame.set_payload(p, payload);
     end
     frame.set_sums(region_et, em_et, ht);
@@ -63,13 +67,15 @@ class wv_bdt_test_classes extends wv_bdt_directed_test;
     return frame;
   endfunction
 
-  // small leaves, and biases, thresholds and shifts far apart between the classes
+  // small leaves, class settings far apart
   function wv_bdt_forest class_forest();
     wv_bdt_forest forest = env.random_forest();
     int sign = env.rng.chance(50) ? 1 : -1;
     for (int c = 0; c < CLASSES; c++) begin
       for (int t = 0; t < env.trees; t++) begin
-        for (int j = 0; j < forest.leaves(); j++) forest.set_leaf(c, t, j, 12'(env.rng.range(-150, 150)));
+        for (int j = 0; j < forest.leaves(); j++) begin
+          forest.set_leaf(c, t, j, 12'(env.rng.range(-150, 150)));
+        end
       end
       forest.set_bias(c, 16'((c == 0 ? sign : -sign) * env.rng.range(300, 700)));
     end
@@ -82,16 +88,29 @@ class wv_bdt_test_classes extends wv_bdt_directed_test;
 
   virtual task body();
     for (int phase = 0; phase < 2; phase++) begin
-      wv_bdt_forest forest = class_forest();
+      wv_bdt_forest forest;
+      wv_bdt_frame  frames [$];
+      // a small forest can hide a class swap from every candidate, so another one is drawn
+      for (int attempt = 0; attempt < 20 && frames.size() < FRAMES; attempt++) begin
+        forest = class_forest();
+        frames.delete();
+        for (int i = 0; i < FRAMES; i++) begin
+          wv_bdt_frame frame = bound_frame(forest);
+          if (frame == null) break;
+          frames.push_back(frame);
+        end
+      end
+      check(frames.size() == FRAMES,
+            "bench: no forest found under which every candidate depends on its class");
       env.set_scoring(pass_thr[0], pass_thr[1], shift[0], shift[1]);
       env.configure(forest);
-      for (int i = 0; i < FRAMES; i++) void'(push_frame_at(lane_free(), bound_frame(forest)));
+      foreach (frames[i]) void'(push_frame_at(lane_free(), frames[i]));
       settle();
     end
     env.drain();
     env.check_counters();
-    check(env.model.stat("scored") == 2 * FRAMES, $sformatf("classes: %0d of %0d frames scored",
-                                                            env.model.stat("scored"), 2 * FRAMES));
+    check(env.model.stat("scored") == 2 * FRAMES, $sformatf(
+          "classes: %0d of %0d frames scored", env.model.stat("scored"), 2 * FRAMES));
   endtask
 
 endclass

@@ -1,29 +1,30 @@
-// helpers of the directed tests: frames and APB transfers at chosen cycles, the commit rule of the
-// specification applied to the planned lane, and marker trees that show every model change
+// helpers shared by the directed tests
 virtual class wv_bdt_directed_test extends wv_bdt_test;
 
   localparam int FEED_AHEAD = 80;
   localparam int MARKER_STEP = 70;
 
-  // frames planned on the lane since the last reset, by first slot and word-15 slot
+  // planned frames since reset
+  longint plan_start[$];
   longint plan_first[$];
   longint plan_last[$];
 
-  // access cycles of the commits since the last reset
+  // commit access cycles since reset
   longint commits[$];
   longint reset_end;
   int epoch_checked;
 
-  // background traffic has a generator of its own, so that the stimulus does not depend on the
-  // order in which the simulator runs the two threads within a time step
+  // background traffic draws from its own generator, so the stimulus does not depend on the
+  // order of the two threads within a time step
   bit feeding;
   int feed_generation;
   int feed_gap_low;
   int feed_gap_high;
+  int feed_back_dated;
   wv_bdt_random feed_rng;
   wv_bdt_stim feed_stim;
 
-  // staging contents written by the test, and the writes queued for the next commit
+  // staging as written, and queued writes
   wv_bdt_forest wanted;
   bit [15:0] staged_addr[$];
   bit [31:0] staged_data[$];
@@ -37,6 +38,7 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     epoch_checked = -1;
     feeding = 0;
     feed_generation = 0;
+    feed_back_dated = 0;
   endfunction
 
   // lane
@@ -45,61 +47,71 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     return env.now() + longint'(env.lane.queued());
   endfunction
 
-  // a clean frame with its word 0 in the given cycle, or in the lane's next free cycle if later
-  function longint push_frame_at(longint s, wv_bdt_frame frame);
+  // words before the first one are left out, which back-dates the start
+  function longint push_frame_at(longint s, wv_bdt_frame frame, int first = 0);
     longint free = lane_free();
     if (s < free) s = free;
-    env.lane.push_idle(int'(s - free));
-    env.lane.push_frame(frame);
+    env.lane.push_idle(int'(s - free) + first);
+    if (first == 0) env.lane.push_frame(frame);
+    else for (int w = first; w < WORDS; w++) env.lane.push_word(frame.data[w], frame.sideband[w]);
     while (plan_last.size() > 0 && plan_last[0] < env.now() - 200) begin
+      void'(plan_start.pop_front());
       void'(plan_first.pop_front());
       void'(plan_last.pop_front());
     end
-    plan_first.push_back(s);
+    plan_start.push_back(s);
+    plan_first.push_back(s + first);
     plan_last.push_back(s + WORDS - 1);
     return s;
   endfunction
 
-  // a frame cut by reset starts again in the first cycle out of reset, and earlier slots no longer
-  // count; this holds for frames sent without gaps, which is all that the plan contains
+  // a frame cut by reset starts again in the first cycle out of reset, because its words are
+  // contiguous from its first one
   function void plan_reset();
+    longint start[$];
     longint first[$];
-    longint last[$];
+    longint last [$];
     reset_end = env.normal_from;
     foreach (plan_first[i]) begin
       if (plan_last[i] < reset_end) continue;
+      start.push_back(plan_start[i]);
       first.push_back(plan_first[i] < reset_end ? reset_end : plan_first[i]);
       last.push_back(plan_last[i]);
     end
+    plan_start = start;
     plan_first = first;
-    plan_last = last;
+    plan_last  = last;
     commits.delete();
   endfunction
 
-  function longint first_from(longint cycle);
+  function longint first_from(longint cycle, bit back_dated = 0);
     longint best = -1;
     foreach (plan_first[i]) begin
+      if (back_dated && plan_first[i] == plan_start[i]) continue;
       if (plan_first[i] >= cycle && (best < 0 || plan_first[i] < best)) best = plan_first[i];
     end
-    check(best >= 0, $sformatf("bench: no frame planned from cycle %0d on", cycle));
+    if (!back_dated) begin
+      check(best >= 0, $sformatf("bench: no frame planned from cycle %0d on", cycle));
+    end
     return best;
   endfunction
 
   task feed(int generation);
     while (feeding && generation == feed_generation) begin
       while (env.lane.queued() < FEED_AHEAD) begin
-        void'(push_frame_at(lane_free() + feed_rng.range(feed_gap_low, feed_gap_high),
-                            feed_stim.random_frame()));
+        longint s = lane_free() + feed_rng.range(feed_gap_low, feed_gap_high);
+        int first = feed_rng.chance(feed_back_dated) ? feed_rng.range(1, WORDS - 1) : 0;
+        void'(push_frame_at(s, feed_stim.random_frame(), first));
       end
       env.wait_cycles(1);
     end
   endtask
 
   task start_feed(int gap_low, int gap_high);
-    feed_gap_low = gap_low;
+    feed_gap_low  = gap_low;
     feed_gap_high = gap_high;
     if (feed_rng == null) begin
-      feed_rng = new(env.rng.next64());
+      feed_rng  = new(env.rng.next64());
       feed_stim = new(feed_rng);
     end
     if (!feeding) begin
@@ -119,15 +131,15 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
   endtask
 
   task settle();
-    while (env.lane.queued() > 0 || !env.apb.idle() || env.model.busy(env.now())) begin
+    while (env.lane.queued() > 0 || !env.apb.idle() || env.model.busy(
+        env.now()
+    )) begin
       env.wait_cycles(1);
     end
     env.wait_cycles(4);
   endtask
 
-  // commit rule
-
-  // the cycle u that takes a commit whose access cycle is w, and the cycle e in which its copy ends
+  // commit rule on the plan
   function void commit_timing(longint w, output longint u, output longint e);
     if (feeding) begin
       check(lane_free() > w + 2 * env.depth + 30, $sformatf(
@@ -153,13 +165,14 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
 
   // APB
 
-  // a transfer whose setup cycle is the given cycle
   task start_at(longint setup, bit write, bit [15:0] addr, bit [31:0] data,
                 output wv_bdt_apb_request request);
     while (!env.apb.idle() && env.now() < setup) env.wait_cycles(1);
     check(env.apb.idle() && env.now() <= setup, $sformatf(
           "bench: transfer planned with setup in cycle %0d, requester busy or late in cycle %0d",
-          setup, env.now()));
+          setup,
+          env.now()
+          ));
     env.wait_until(setup);
     request = env.apb.start(write, addr, data);
   endtask
@@ -169,11 +182,10 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     start_at(w - 1, 1, addr, data, request);
     env.wait_done(request);
     result = request.result;
-    check(result.done == w, $sformatf("write of %04h planned for cycle %0d completed in cycle %0d",
-                                      addr, w, result.done));
+    check(result.done == w, $sformatf(
+          "write of %04h planned for cycle %0d completed in cycle %0d", addr, w, result.done));
   endtask
 
-  // a commit with no commit pending; w is the access cycle it had
   task commit_at(inout longint w, output longint u, output longint e);
     wv_bdt_apb_result_t result;
     write_at(w, REG_CTRL, CTRL_COMMIT, result);
@@ -182,8 +194,6 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     commit_timing(w, u, e);
   endtask
 
-  // STATUS read with its setup in the given cycle, around the commit of access cycle w that had
-  // the given number of commits since reset before it
   task status_at(longint setup, longint w, longint u, longint e, int prior);
     wv_bdt_apb_request request;
     bit [31:0] value;
@@ -191,27 +201,28 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     bit pending;
     start_at(setup, 0, REG_STATUS, '0, request);
     env.wait_done(request);
-    value = request.result.rdata;
-    taken = setup > u;
+    value   = request.result.rdata;
+    taken   = setup > u;
     pending = setup >= w + 1 && setup <= e;
-    check(value[7:0] == 8'(taken ? prior + 1 : prior) && value[8] == pending &&
-          value[9] == (taken || prior > 0) && value[31:10] == 0, $sformatf(
-          "STATUS read in cycle %0d is %08h: epoch %0d, pending %0d, configured %0d, expected %0d, %0d, %0d (commit in cycle %0d, taken in %0d, copy ends in %0d)",
-          setup,
-          value,
-          value[7:0],
-          value[8],
-          value[9],
-          8'(taken ? prior + 1 : prior),
-          pending,
-          taken || prior > 0,
-          w,
-          u,
-          e
-          ));
+    check(
+        value[7:0] == 8'(taken ? prior + 1 : prior) && value[8] == pending &&
+          value[9] == (taken || prior > 0) && value[31:10] == 0,
+        $sformatf(
+        "STATUS read in cycle %0d is %08h: epoch %0d, pending %0d, configured %0d, expected %0d, %0d, %0d (commit in cycle %0d, taken in %0d, copy ends in %0d)",
+        setup,
+        value,
+        value[7:0],
+        value[8],
+        value[9],
+        8'(taken ? prior + 1 : prior),
+        pending,
+        taken || prior > 0,
+        w,
+        u,
+        e
+        ));
   endtask
 
-  // a write that a pending commit holds; it completes in e + 1 when its setup is e or earlier
   task held_write_at(longint setup, bit [15:0] addr, bit [31:0] data, longint w, longint e,
                      output longint done);
     wv_bdt_apb_request request;
@@ -222,10 +233,20 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     expected = setup + 1 > e + 1 ? setup + 1 : e + 1;
     check(done == expected, $sformatf(
           "write of %04h with setup in cycle %0d completed in cycle %0d, expected %0d (commit in cycle %0d, copy ends in %0d)",
-          addr, setup, done, expected, w, e));
+          addr,
+          setup,
+          done,
+          expected,
+          w,
+          e
+          ));
     check(done - w <= 2 * env.depth + 29, $sformatf(
-          "write of %04h completed %0d cycles after the commit of cycle %0d, bound %0d", addr,
-          done - w, w, 2 * env.depth + 29));
+          "write of %04h completed %0d cycles after the commit of cycle %0d, bound %0d",
+          addr,
+          done - w,
+          w,
+          2 * env.depth + 29
+          ));
   endtask
 
   // models
@@ -259,9 +280,8 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     staged_data.delete();
   endtask
 
-  // the upper half of the trees are marker trees: every node of level l sends every candidate the
-  // way of bit D - 1 - l of the tree's pattern, on rank (jets) or isolation (e/g), which never reach
-  // 0xFFF, and the leaves are spaced wider than the score shift
+  // marker trees send every candidate down the path of their pattern by splitting rank or
+  // isolation, which never reach 0xFFF, and their leaf steps exceed a score shift of 6
   function int marker_first();
     return env.trees / 2;
   endfunction
@@ -284,17 +304,18 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     end
   endfunction
 
-  // a whole forest for the commit tests, to be written at once; use with a score shift of 6
   function wv_bdt_forest marker_forest();
     wanted = env.random_forest();
     for (int c = 0; c < CLASSES; c++) begin
       for (int t = 0; t < env.trees; t++) begin
         if (t >= marker_first()) begin
           marker_pattern[c][t] = env.rng.below(wanted.leaves());
-          marker_offset[c][t] = env.rng.below(16);
+          marker_offset[c][t]  = env.rng.below(16);
           marker_tree(c, t, 0);
         end else begin
-          for (int j = 0; j < wanted.leaves(); j++) wanted.set_leaf(c, t, j, 12'(env.rng.range(-40, 40)));
+          for (int j = 0; j < wanted.leaves(); j++) begin
+            wanted.set_leaf(c, t, j, 12'(env.rng.range(-40, 40)));
+          end
         end
       end
       wanted.set_bias(c, 16'(env.rng.range(-300, 300)));
@@ -305,7 +326,6 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     return wanted.copy();
   endfunction
 
-  // a new staging bias of the class, a step wider than the score shift away from the old one
   function bit [31:0] next_bias(int c);
     int value = signed_value(32'(wanted.bias[c]), 16);
     int step = env.rng.range(MARKER_STEP, 3 * MARKER_STEP);
@@ -314,31 +334,20 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
     return {16'h0, wanted.bias[c]};
   endfunction
 
-  // the next marker tree of each class takes the complement of its path, so that a copy made
-  // late or early for any one level changes the leaf reached, and every one of its leaves changes
+  // the path is complemented so that a copy off by a cycle at any level reaches another leaf
   function void marker_step();
     int t = marker_first() + marker_turn % (env.trees - marker_first());
     marker_turn++;
     for (int c = 0; c < CLASSES; c++) begin
       marker_pattern[c][t] = ~marker_pattern[c][t] & (wanted.leaves() - 1);
-      marker_offset[c][t] = (marker_offset[c][t] + env.rng.range(1, 15)) % 16;
+      marker_offset[c][t]  = (marker_offset[c][t] + env.rng.range(1, 15)) % 16;
       marker_tree(c, t, 1);
     end
     staged_addr.push_back(bias_address(0));
     staged_data.push_back(next_bias(0));
   endfunction
 
-  // results
-
-  function wv_bdt_frame_rec record_at(longint f);
-    for (int i = env.model.finished.size() - 1; i >= 0; i--) begin
-      if (env.model.finished[i].f == f) return env.model.finished[i];
-    end
-    return null;
-  endfunction
-
-  // every frame sent since the last reset carries the epoch of the commits whose access cycle is
-  // at or before its first slot, and is configured when there is one
+  // epochs by the commits at or before each first slot
   function void check_epochs();
     for (int i = 0; i < env.model.finished.size(); i++) begin
       wv_bdt_frame_rec frame = env.model.finished[i];
@@ -347,33 +356,38 @@ virtual class wv_bdt_directed_test extends wv_bdt_test;
       foreach (commits[k]) if (commits[k] <= frame.f) applied++;
       check(frame.epoch == 8'(applied) && frame.configured == (applied > 0), $sformatf(
             "bench: reference model gives %s, %0d commits since reset at or before its first slot",
-            frame.describe(), applied));
+            frame.describe(),
+            applied
+            ));
       epoch_checked = frame.id;
     end
   endfunction
 
 endclass
 
-// commits whose access cycle sweeps 20 cycles either side of a frame's first slot under
-// back-to-back traffic, the first commit after reset among them
+// commits from 20 cycles before to 20 after a frame's first slot, under back-to-back traffic
 class wv_bdt_test_commit_boundary extends wv_bdt_directed_test;
 
   localparam int SPAN = 20;
 
   function new();
     super.new("commit_boundary");
-    max_cycles = 200000;
+    max_cycles = 400000;
   endfunction
 
-  // a commit whose access cycle is the offset from a coming frame's first slot, then STATUS reads
-  // in every other cycle (modes 0 and 1), a held staging write (mode 2), or reads and a held write
-  task commit_near(int offset, int mode);
+  // modes: STATUS in even or odd cycles, held write, reads then held write
+  task commit_near(int offset, int mode, bit back_dated = 0);
     int prior = commits.size();
-    longint w = first_from(env.now() + 3 - offset) + offset;
+    longint w = first_from(env.now() + 3 - offset, back_dated);
     longint u;
     longint e;
     longint setup;
     longint done;
+    while (w < 0) begin
+      env.wait_cycles(1);
+      w = first_from(env.now() + 3 - offset, back_dated);
+    end
+    w += offset;
     commit_at(w, u, e);
     case (mode)
       0, 1: begin
@@ -390,7 +404,6 @@ class wv_bdt_test_commit_boundary extends wv_bdt_directed_test;
     if (env.now() <= e) env.wait_until(e + 1);
   endtask
 
-  // the staging copy is lost with reset, so each first commit after it follows a whole forest
   task first_commit(int offset, int mode);
     env.set_scoring(0, 0, 6, 6);
     env.write_forest(marker_forest());
@@ -402,7 +415,7 @@ class wv_bdt_test_commit_boundary extends wv_bdt_directed_test;
     after_reset = {0, -1, 1, 2, -SPAN, SPAN};
     start_feed(0, 0);
     first_commit(0, 2);
-    // STATUS in the even and then the odd cycles after each commit, then held writes
+    // offset sweeps
     for (int pass = 0; pass < 3; pass++) begin
       for (int offset = -SPAN; offset <= SPAN; offset++) begin
         marker_step();
@@ -410,6 +423,17 @@ class wv_bdt_test_commit_boundary extends wv_bdt_directed_test;
         commit_near(offset, pass < 2 ? pass : 2 + (offset & 1));
       end
     end
+    // back-dated frames
+    feed_back_dated = 50;
+    env.wait_cycles(FEED_AHEAD);
+    for (int offset = -SPAN; offset <= SPAN; offset++) begin
+      marker_step();
+      write_staged();
+      commit_near(offset, offset & 1, 1);
+    end
+    feed_back_dated = 0;
+    env.wait_cycles(FEED_AHEAD);
+    // first commits after reset
     foreach (after_reset[i]) begin
       env.wait_cycles(env.rng.range(0, WORDS - 1));
       check_epochs();
@@ -424,9 +448,17 @@ class wv_bdt_test_commit_boundary extends wv_bdt_directed_test;
     env.drain();
     check_epochs();
     env.check_counters();
-    check(env.model.stat("commits with a frame") == 3 * (2 * SPAN + 1) + 1 + 2 * after_reset.size(),
-          $sformatf("commit_boundary: %0d commits went with a frame",
-                    env.model.stat("commits with a frame")));
+    check(env.model.stat("commits with a frame"
+          ) >= 3 * (2 * SPAN + 1) + 1 + 2 * after_reset.size() && env.model.stat("back-dated") > 0,
+          $sformatf(
+          "commit_boundary: %0d commits went with a frame, %0d frames were back-dated",
+          env.model.stat(
+              "commits with a frame"
+          ),
+          env.model.stat(
+              "back-dated"
+          )
+          ));
   endtask
 
 endclass

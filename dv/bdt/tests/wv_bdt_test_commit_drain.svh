@@ -1,5 +1,4 @@
-// a frame alone on the lane and a commit whose access cycle sweeps from the frame's last candidate
-// at tree level 0 to well after its score stage, then a later frame, far behind or close by
+// commits after a lone frame, from its last candidate at level 0 to well after its score stage
 class wv_bdt_test_commit_drain extends wv_bdt_directed_test;
 
   function new();
@@ -23,17 +22,23 @@ class wv_bdt_test_commit_drain extends wv_bdt_directed_test;
     s = push_frame_at(lane_free() + 4, env.stim.random_frame());
     c = s + WORDS - 1;
     w = c + after;
-    if (close) later = w - 2 + env.rng.below(env.depth + 10);
+    // later frame around the at-once cycle, or far behind
+    if (close) later = (w + 1 > c + env.depth + 9 ? w + 1 : c + env.depth + 9) + after % 5 - 2;
     else later = w + 2 * env.depth + 30 + env.rng.below(8);
     later = push_frame_at(later, env.stim.random_frame());
     commit_at(w, u, e);
 
-    // alone, the copy is made at once when no slot is left in the D + 8 cycles before u
+    // at-once cycle of a lone frame
     if (!close) begin
       longint alone = w + 1 > c + env.depth + 9 ? w + 1 : c + env.depth + 9;
       check(u == alone && e == u, $sformatf(
             "bench: commit of cycle %0d after a frame ending in %0d: rule gives u %0d, e %0d, expected %0d",
-            w, c, u, e, alone));
+            w,
+            c,
+            u,
+            e,
+            alone
+            ));
     end
 
     if (reads) begin
@@ -51,7 +56,9 @@ class wv_bdt_test_commit_drain extends wv_bdt_directed_test;
     env.write_forest(marker_forest());
     env.wait_cycles(1);
     for (int pass = 0; pass < 2; pass++) begin
-      for (int after = 6; after <= 2 * env.depth + 16; after++) drain_case(after, pass, after % 2 == pass);
+      for (int after = 6; after <= 2 * env.depth + 16; after++) begin
+        drain_case(after, pass, after % 2 == pass);
+      end
     end
     env.drain();
     check_epochs();

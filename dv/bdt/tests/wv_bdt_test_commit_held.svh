@@ -1,6 +1,4 @@
-// staging writes and further commits while a commit is pending: they wait until the copy has
-// ended, the writes reach staging only, and a held commit applies from the frames after its own
-// completion; every wait stays within 2D + 29 cycles of the commit's access cycle
+// staging writes and further commits while a commit is pending
 class wv_bdt_test_commit_held extends wv_bdt_directed_test;
 
   int longest;
@@ -11,14 +9,14 @@ class wv_bdt_test_commit_held extends wv_bdt_directed_test;
     max_cycles = 150000;
   endfunction
 
-  // the staging word at an address of the model window or a bias register
   function bit [31:0] word_of(wv_bdt_forest forest, bit [15:0] addr);
     int offset = int'(addr) - int'(MODEL_BASE);
     int c = offset / MODEL_CLASS_STRIDE;
     int t = (offset % MODEL_CLASS_STRIDE) / MODEL_TREE_STRIDE;
     int inner = offset % MODEL_TREE_STRIDE;
     int index = (inner % MODEL_LEAF_OFFSET) / 4;
-    if (addr == REG_JET_BIAS || addr == REG_EG_BIAS) return {16'h0, forest.bias[addr == REG_EG_BIAS]};
+    if (addr == REG_JET_BIAS) return {16'h0, forest.bias[0]};
+    if (addr == REG_EG_BIAS) return {16'h0, forest.bias[1]};
     if (inner >= MODEL_LEAF_OFFSET) return forest.leaf_word(c, t, index);
     return forest.node_word(c, t, index);
   endfunction
@@ -26,8 +24,8 @@ class wv_bdt_test_commit_held extends wv_bdt_directed_test;
   task read_staging(bit [15:0] addr, bit [31:0] expected, string when);
     bit [31:0] value;
     env.read_reg(addr, value);
-    check(value == expected, $sformatf("staging read of %04h %s: %08h, expected %08h", addr, when,
-                                       value, expected));
+    check(value == expected, $sformatf(
+          "staging read of %04h %s: %08h, expected %08h", addr, when, value, expected));
   endtask
 
   function void waited(longint done, longint w);
@@ -35,8 +33,7 @@ class wv_bdt_test_commit_held extends wv_bdt_directed_test;
     if (done - w == 2 * env.depth + 29) at_bound++;
   endfunction
 
-  // the next commit's staging changes: the first is read, written while the commit of cycle w is
-  // pending, and read again, the rest follow once the copy has ended
+  // first staged word read, written while pending, read again
   task held_staging(longint w, longint e, bit read_first);
     wv_bdt_forest old = wanted.copy();
     bit [15:0] addr;
@@ -54,7 +51,6 @@ class wv_bdt_test_commit_held extends wv_bdt_directed_test;
     write_staged();
   endtask
 
-  // a commit held by the pending commit of cycle w completes in e + 1, which is its access cycle
   task held_commit(longint w, longint e, bit [31:0] ctrl, output longint held, output longint u2,
                    output longint e2);
     wv_bdt_apb_request request;
@@ -62,17 +58,23 @@ class wv_bdt_test_commit_held extends wv_bdt_directed_test;
     env.wait_done(request);
     held = request.result.done;
     check(held == e + 1, $sformatf(
-          "commit held by the commit of cycle %0d completed in cycle %0d, expected %0d", w, held,
-          e + 1));
+          "commit held by the commit of cycle %0d completed in cycle %0d, expected %0d",
+          w,
+          held,
+          e + 1
+          ));
     check(held - w <= 2 * env.depth + 29, $sformatf(
-          "commit held %0d cycles after the commit of cycle %0d, bound %0d", held - w, w,
-          2 * env.depth + 29));
+          "commit held %0d cycles after the commit of cycle %0d, bound %0d",
+          held - w,
+          w,
+          2 * env.depth + 29
+          ));
     waited(held, w);
     commits.push_back(held);
     commit_timing(held, u2, e2);
   endtask
 
-  // transfers that no commit holds complete at once while it is pending
+  // transfers that are never held
   task free_transfers(longint w, longint u, longint e, int prior);
     int turn = 0;
     while (env.now() <= e) begin
@@ -84,19 +86,24 @@ class wv_bdt_test_commit_held extends wv_bdt_directed_test;
         2: env.write(REG_JET_SHIFT, 32'd6, result);
         3: env.write(REG_CTRL, CTRL_COUNT_CLEAR, result);
         4: env.read(counter_address(env.rng.below(COUNTERS)), value, result);
-        5: env.read(node_address(env.rng.below(CLASSES), env.rng.below(env.trees), 0), value, result);
+        5:
+        env.read(node_address(env.rng.below(CLASSES), env.rng.below(env.trees), 0), value, result);
         default: env.write(REG_EG_PASS_THR, 32'h0, result);
       endcase
       check(result.waits == 0, $sformatf(
             "transfer %0d with setup in cycle %0d waited %0d cycles for the commit of cycle %0d",
-            turn % 7, result.setup, result.waits, w));
+            turn % 7,
+            result.setup,
+            result.waits,
+            w
+            ));
       turn++;
       if (env.now() <= e) status_at(env.now(), w, u, e, prior);
     end
   endtask
 
-  // scenario 0 staging write, 1 held commit, 2 two held commits, 3 held commit that also
-  // clears the counters, 4 transfers that are not held
+  // scenarios: held staging write, held commit, two held commits, held commit with counter
+  // clear, transfers that are not held
   task round(int offset, int scenario);
     int prior = commits.size();
     longint w = first_from(env.now() + 3 - offset) + offset;
@@ -142,23 +149,36 @@ class wv_bdt_test_commit_held extends wv_bdt_directed_test;
     if (env.now() <= e) env.wait_until(e + 1);
   endtask
 
+  // epoch wrap
+  task wrap_epoch();
+    longint u;
+    longint e;
+    for (int i = 0; i < 260; i++) begin
+      int prior = commits.size();
+      longint w = env.now() + 1;
+      commit_at(w, u, e);
+      if (i % 64 == 63 || i >= 254) status_at(w + 1 + i % 2, w, u, e, prior);
+    end
+    void'(push_frame_at(lane_free() + 1, env.stim.random_frame()));
+  endtask
+
   virtual task body();
     env.set_scoring(0, 0, 6, 6);
     env.write_forest(marker_forest());
-    longest = 0;
+    longest  = 0;
     at_bound = 0;
 
     // random gaps
     start_feed(0, 30);
     for (int i = 0; i < 15; i++) round(env.rng.range(-3, 20), i % 5);
 
-    // D + 7 idle cycles between frames keep every copy with a frame, and a commit one cycle after
-    // a first slot waits the longest
+    // D + 7 idle cycles between frames and a commit right after a first slot give the longest
+    // wait the specification allows
     start_feed(env.depth + 7, env.depth + 7);
     env.wait_cycles(FEED_AHEAD);
     for (int i = 0; i < 6; i++) round(1, i % 4);
 
-    // one idle cycle more and the copy is made at once
+    // copy at once
     start_feed(env.depth + 8, env.depth + 8);
     env.wait_cycles(FEED_AHEAD);
     for (int i = 0; i < 4; i++) round(1, i % 4);
@@ -169,13 +189,17 @@ class wv_bdt_test_commit_held extends wv_bdt_directed_test;
     for (int i = 0; i < 10; i++) round(env.rng.range(-20, 20), i % 5);
 
     stop_feed();
+    settle();
+    wrap_epoch();
     env.drain();
     check_epochs();
     env.check_counters();
-    note($sformatf("commit_held: longest wait %0d cycles after the commit, %0d at the bound",
-                   longest, at_bound));
-    check(at_bound > 0, $sformatf("commit_held: no wait reached the bound of %0d cycles",
-                                  2 * env.depth + 29));
+    note(
+        $sformatf(
+        "commit_held: longest wait %0d cycles after the commit, %0d at the bound", longest, at_bound
+        ));
+    check(at_bound > 0, $sformatf(
+          "commit_held: no wait reached the bound of %0d cycles", 2 * env.depth + 29));
     check(env.model.stat("commits at once") > 0 && env.model.stat("commits with a frame") > 0,
           "commit_held: copies at once and with a frame expected");
   endtask

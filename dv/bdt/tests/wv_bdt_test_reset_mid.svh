@@ -1,6 +1,4 @@
-// reset in every slot of an input frame and in every word of an output frame, the tails of cut
-// frames after reset, transfers in the first cycle after reset or open across it, and commits
-// right after reset with no traffic, which the earlier slots must not delay
+// reset in every input slot and output word of a frame, and commits right after reset
 class wv_bdt_test_reset_mid extends wv_bdt_directed_test;
 
   function new();
@@ -21,18 +19,19 @@ class wv_bdt_test_reset_mid extends wv_bdt_directed_test;
     env.configure(wanted);
   endtask
 
-  // a STATUS read whose setup is the first cycle out of reset completes in the next one
   task first_cycle_read();
     wv_bdt_apb_request request;
     start_at(env.normal_from, 0, REG_STATUS, '0, request);
     env.wait_done(request);
     check(request.result.done == env.normal_from + 1 && request.result.rdata == 32'h0, $sformatf(
           "STATUS read with setup in cycle %0d, the first out of reset: %08h in cycle %0d",
-          env.normal_from, request.result.rdata, request.result.done));
+          env.normal_from,
+          request.result.rdata,
+          request.result.done
+          ));
   endtask
 
-  // every planned frame with slots from the first cycle out of reset on starts a frame, back-dated
-  // with a framing error when reset cut it
+  // frames cut by reset start back-dated
   task count_after_reset(string what);
     int frames = 0;
     int framing = 0;
@@ -45,14 +44,14 @@ class wv_bdt_test_reset_mid extends wv_bdt_directed_test;
     plan_reset();
     settle();
     env.read_reg(counter_address(FRAMES_IN), value);
-    check(value == frames, $sformatf("%s: FRAMES_IN %0d after reset, expected %0d", what, value, frames));
+    check(value == frames, $sformatf(
+          "%s: FRAMES_IN %0d after reset, expected %0d", what, value, frames));
     env.read_reg(counter_address(FRAMING_ERR), value);
-    check(value == framing, $sformatf("%s: FRAMING_ERR %0d after reset, expected %0d", what, value,
-                                      framing));
+    check(value == framing, $sformatf(
+          "%s: FRAMING_ERR %0d after reset, expected %0d", what, value, framing));
   endtask
 
-  // reset in the given slot of the middle of three frames; a TX_LANE_ID write can be left open
-  // across it, and then completes in the second cycle out of reset
+  // reset in a slot of the middle frame, optionally with a write open across it
   task cut_input(int position, int length, bit configured, bit open_write);
     wv_bdt_apb_request request;
     longint s;
@@ -66,15 +65,17 @@ class wv_bdt_test_reset_mid extends wv_bdt_directed_test;
     if (open_write) begin
       env.wait_done(request);
       check(request.result.done == env.normal_from + 1, $sformatf(
-            "%s: TX_LANE_ID write open across reset completed in cycle %0d, expected %0d", what,
-            request.result.done, env.normal_from + 1));
+            "%s: TX_LANE_ID write open across reset completed in cycle %0d, expected %0d",
+            what,
+            request.result.done,
+            env.normal_from + 1
+            ));
     end else begin
       first_cycle_read();
     end
     count_after_reset(what);
   endtask
 
-  // reset while the given word of an output frame is on the pins
   task cut_output(int word, int length, bit configured);
     longint s;
     settle();
@@ -87,8 +88,7 @@ class wv_bdt_test_reset_mid extends wv_bdt_directed_test;
     count_after_reset($sformatf("reset of %0d cycles at output word %0d", length, word));
   endtask
 
-  // a frame, reset in the cycle after its word-15 slot, and a commit the given cycles after the
-  // first cycle out of reset, with no traffic: the copy is made at once
+  // reset right after a frame, then a commit with no traffic
   task commit_after_reset(int delay, bit reads);
     longint s;
     longint w;
@@ -101,21 +101,23 @@ class wv_bdt_test_reset_mid extends wv_bdt_directed_test;
     env.wait_until(s + WORDS);
     env.reset_dut(1);
     plan_reset();
-    // reset leaves the staging copy unknown; no frame starts before a whole forest is written and
-    // committed again, so the reference model may take any known contents for this commit
+    // The staging copy is unknown after reset. No frame starts before a whole forest is written
+    // and committed again, so the reference model may take any known contents for this commit.
     env.model.staging = wanted.copy();
     frames = env.model.stat("frames");
     w = env.normal_from + 1 + delay;
     commit_at(w, u, e);
     check(u == w + 1 && e == u, $sformatf(
-          "bench: commit of cycle %0d after reset with no traffic: rule gives u %0d, e %0d", w, u, e));
+          "bench: commit of cycle %0d after reset with no traffic: rule gives u %0d, e %0d", w, u, e
+          ));
     if (reads) begin
       status_at(w + 1, w, u, e, 0);
       status_at(w + 3, w, u, e, 0);
     end else begin
       held_write_at(w + 1, bias_address(0), next_bias(0), w, e, done);
     end
-    check(env.model.stat("frames") == frames, "bench: a frame started prior the forest was written again");
+    check(env.model.stat("frames") == frames,
+          "bench: a frame started prior the forest was written again");
   endtask
 
   virtual task body();
@@ -132,10 +134,17 @@ class wv_bdt_test_reset_mid extends wv_bdt_directed_test;
     repeat (4) void'(push_frame_at(lane_free(), env.stim.random_frame()));
     env.drain();
     env.check_counters();
-    check(env.resets == 2 * WORDS + delays.size() && env.model.stat("back-dated") > 0 &&
-          env.model.stat("scored") > 0, $sformatf(
-          "reset_mid: %0d resets, %0d back-dated and %0d scored frames", env.resets,
-          env.model.stat("back-dated"), env.model.stat("scored")));
+    check(env.resets == 2 * WORDS + delays.size() && env.model.stat("back-dated"
+          ) > 0 && env.model.stat("scored") > 0, $sformatf(
+          "reset_mid: %0d resets, %0d back-dated and %0d scored frames",
+          env.resets,
+          env.model.stat(
+              "back-dated"
+          ),
+          env.model.stat(
+              "scored"
+          )
+          ));
   endtask
 
 endclass

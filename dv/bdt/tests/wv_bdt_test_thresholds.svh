@@ -1,9 +1,7 @@
-// pass threshold and shift writes of both classes whose access cycles sweep f + D + 4 to f + D + 8,
-// RX_LANE_ID writes around s + 4 and TX_LANE_ID writes around c + 1; every frame is then checked
-// against the values that the specification puts in force for it
+// threshold, shift and lane ID writes around the cycles in which frames take them
 class wv_bdt_test_thresholds extends wv_bdt_directed_test;
 
-  // register writes in order, with their access cycles
+  // register writes by access cycle
   longint logged_cycle[$];
   bit [15:0] logged_addr[$];
   bit [31:0] logged_data[$];
@@ -13,10 +11,11 @@ class wv_bdt_test_thresholds extends wv_bdt_directed_test;
     max_cycles = 100000;
   endfunction
 
-  // the value a register holds at the end of the given cycle
   function bit [31:0] value_after(bit [15:0] addr, longint cycle, bit [31:0] reset_value);
     bit [31:0] value = reset_value;
-    foreach (logged_cycle[i]) if (logged_addr[i] == addr && logged_cycle[i] <= cycle) value = logged_data[i];
+    foreach (logged_cycle[i]) begin
+      if (logged_addr[i] == addr && logged_cycle[i] <= cycle) value = logged_data[i];
+    end
     return value;
   endfunction
 
@@ -32,7 +31,7 @@ class wv_bdt_test_thresholds extends wv_bdt_directed_test;
     return value_after(addr, 64'h7FFF_FFFF_FFFF_FFFF, reset_value);
   endfunction
 
-  // three frames back to back; returns the word-0 slot of the middle one
+  // returns the middle frame's word-0 slot
   function longint push_three(bit [3:0] first, bit [3:0] middle, bit [3:0] last);
     longint s;
     env.stim.lane_id = first;
@@ -44,8 +43,7 @@ class wv_bdt_test_thresholds extends wv_bdt_directed_test;
     return s;
   endfunction
 
-  // a value that changes every result of the class: all pass or none, a shift of 0 or 15, and in
-  // the second round a random other value
+  // extremes in the first round, so that every result of the class changes
   function bit [31:0] toggled(bit [15:0] addr, int round);
     bit [31:0] old = current(addr, 0);
     bit [31:0] value;
@@ -59,7 +57,7 @@ class wv_bdt_test_thresholds extends wv_bdt_directed_test;
     return value;
   endfunction
 
-  // every frame sent, against the rules of Checks, Output frame and Model, commit and epoch
+  // frames against the register values in force for them
   function void check_frames(output int scored, output int lane_errors);
     scored = 0;
     lane_errors = 0;
@@ -69,19 +67,25 @@ class wv_bdt_test_thresholds extends wv_bdt_directed_test;
       bit [3:0] tx_id = 4'(value_after(REG_TX_LANE_ID, frame.c() + 1, TX_LANE_ID_RESET));
       bit [17:0] thr[CLASSES];
       bit [3:0] shift[CLASSES];
-      thr[0] = 18'(value_after(REG_JET_PASS_THR, frame.f + env.depth + 6, 0));
-      thr[1] = 18'(value_after(REG_EG_PASS_THR, frame.f + env.depth + 6, 0));
+      thr[0]   = 18'(value_after(REG_JET_PASS_THR, frame.f + env.depth + 6, 0));
+      thr[1]   = 18'(value_after(REG_EG_PASS_THR, frame.f + env.depth + 6, 0));
       shift[0] = 4'(value_after(REG_JET_SHIFT, frame.f + env.depth + 6, 0));
       shift[1] = 4'(value_after(REG_EG_SHIFT, frame.f + env.depth + 6, 0));
       if (!frame.framing_error && !frame.crc_error) begin
         check(frame.lane_id_error == (frame.sideband[4] != rx_id), $sformatf(
-              "bench: %s with lane ID %0d, RX_LANE_ID %0d in force", frame.describe(),
-              frame.sideband[4], rx_id));
+              "bench: %s with lane ID %0d, RX_LANE_ID %0d in force",
+              frame.describe(),
+              frame.sideband[4],
+              rx_id
+              ));
         lane_errors += frame.lane_id_error;
       end
       check(frame.sent.sideband[4] == tx_id, $sformatf(
-            "bench: %s sent with lane ID %0d, TX_LANE_ID %0d in force", frame.describe(),
-            frame.sent.sideband[4], tx_id));
+            "bench: %s sent with lane ID %0d, TX_LANE_ID %0d in force",
+            frame.describe(),
+            frame.sent.sideband[4],
+            tx_id
+            ));
       if (!frame.scored) continue;
       scored++;
       for (int p = 0; p < WORDS; p++) begin
@@ -89,12 +93,23 @@ class wv_bdt_test_thresholds extends wv_bdt_directed_test;
         bit [8:0] expected = '0;
         if (candidate_valid(p, frame.data[p][59:0])) begin
           wv_bdt_features_t x = candidate_features(
-              p, frame.data[p][59:0], frame.data[0][54:32], frame.data[1][54:32], frame.data[2][57:32]);
+              p,
+              frame.data[p][59:0],
+              frame.data[0][54:32],
+              frame.data[1][54:32],
+              frame.data[2][57:32]
+          );
           expected = result_of(frame.forest.score(c, x), thr[c], shift[c]);
         end
         check(frame.results[p] == expected, $sformatf(
               "bench: %s candidate %0d result %03h, expected %03h with threshold %05h and shift %0d",
-              frame.describe(), p, frame.results[p], expected, thr[c], shift[c]));
+              frame.describe(),
+              p,
+              frame.results[p],
+              expected,
+              thr[c],
+              shift[c]
+              ));
       end
     end
   endfunction
@@ -117,7 +132,7 @@ class wv_bdt_test_thresholds extends wv_bdt_directed_test;
       end
     end
 
-    // RX_LANE_ID, with the middle frame carrying the new ID or the old one
+    // RX_LANE_ID, middle frame with the new ID or the old one
     for (int old_in_middle = 0; old_in_middle < 2; old_in_middle++) begin
       for (int offset = 1; offset <= 7; offset++) begin
         bit [3:0] next_id = rx_id ^ 4'(env.rng.range(1, 15));
@@ -138,8 +153,10 @@ class wv_bdt_test_thresholds extends wv_bdt_directed_test;
     env.check_counters();
     check_frames(scored, lane_errors);
     check(scored >= 100 && lane_errors >= 7, $sformatf(
-          "thresholds: %0d frames scored and %0d lane-ID errors, expected 100 and 7", scored,
-          lane_errors));
+          "thresholds: %0d frames scored and %0d lane-ID errors, expected 100 and 7",
+          scored,
+          lane_errors
+          ));
   endtask
 
 endclass

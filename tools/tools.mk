@@ -21,8 +21,9 @@ EQCHECK ?= eqcheck
 EQ_THREADS ?= 2
 EQ_JOB_TEMPLATE := tools/eqcheck.yaml
 # $(1) job, $(2) reference, $(3) netlist, $(4) stages, $(5) Liberty files, $(6) clocks,
-# $(7) name of the report and log, $(8) budget in seconds; paths relative to the job's folder
-eq_job = sed -e "s|@REFERENCE@|$(2)|g" -e "s|@NETLIST@|$(3)|g" -e "s|@TOP@|$(TOP)|g" \
+# $(7) name of the report and log, $(8) budget in seconds, $(9) top; paths relative to the
+# job's folder
+eq_job = sed -e "s|@REFERENCE@|$(2)|g" -e "s|@NETLIST@|$(3)|g" -e "s|@TOP@|$(9)|g" \
 	-e "s|@STAGES@|$(4)|g" -e "s|@LIBS@|$(subst $(eq_space),$(eq_comma) ,$(patsubst %,'%',$(5)))|g" \
 	-e "s|@CLOCKS@|$(subst $(eq_space),$(eq_comma) ,$(patsubst %,'%',$(6)))|g" \
 	-e "s|@THREADS@|$(EQ_THREADS)|g" -e "s|@REPORT@|$(7).json|g" -e "s|@LOG@|$(7).log|g" \

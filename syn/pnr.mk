@@ -1,14 +1,17 @@
-# layout of both builds by the stock flow, not part of CI
+# layout of every build by the stock flow, not part of CI
+PNR_BUILDS ?= $(BUILDS)
 PNR_THREADS ?= 2
 PNR_WORK = $(abspath $(BUILD_DIR))/pnr
 PNR_PYTHON ?= python3
-pnr_stage_dir = $(PNR_WORK)/$(1)/asap7/$(TOP)/$(2)
+# $(1) stage folder, $(2) build
+pnr_stage_dir = $(PNR_WORK)/$(1)/asap7/$(top_$(2))/$(2)
 
 # RAM macros that each build places
 pnr_macros_default := 1
 pnr_macros_stripped := 0
+pnr_macros_classifier := 0
 
-PNR_RUNS := $(foreach build,$(TP_BUILDS),$(BUILD_DIR)/pnr/$(build)/checks.txt)
+PNR_RUNS := $(foreach build,$(PNR_BUILDS),$(BUILD_DIR)/pnr/$(build)/checks.txt)
 .PHONY: pnr
 pnr: $(PNR_RUNS)
 	@cat $^
@@ -22,7 +25,7 @@ $(BUILD_DIR)/pnr/%/checks.txt: $(BUILD_DIR)/synth/%/report.txt syn/%/config.mk s
 	@rm -f $@
 	@for stage in logs objects reports results; do rm -rf $(call pnr_stage_dir,$$stage,$*); done
 	@mkdir -p $(@D) $(call pnr_stage_dir,results,$*)
-	@cp $(BUILD_DIR)/synth/$*/$(TOP).v $(call pnr_stage_dir,results,$*)/1_2_yosys.v
+	@cp $(BUILD_DIR)/synth/$*/$(top_$*).v $(call pnr_stage_dir,results,$*)/1_2_yosys.v
 	@cp $(SDC) $(call pnr_stage_dir,results,$*)/1_2_yosys.sdc
 	@date +%s > $(@D)/start
 	@$(call pnr_flow,-j1 DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(PNR_WORK) \

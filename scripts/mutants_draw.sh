@@ -116,6 +116,7 @@ test_of() {
   bdt_tree_slot | bdt_engine | bdt_score) echo bdt_engine random ;;
   bdt_frame_rx) echo bdt_top errors ;;
   bdt_ctrl) echo bdt_top regs ;;
+  bdt_counters) echo bdt_top counters ;;
   bdt_model_store) echo bdt_top commit_boundary ;;
   bdt_*) echo bdt_top random ;;
   *) echo top random ;;

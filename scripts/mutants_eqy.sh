@@ -8,7 +8,7 @@ cd "$(dirname "$0")/.."
 table=${MUTANT_TABLE:-dv/mutants.tsv}
 work=$(realpath -m "${MUTANT_DIR:-build/mutants}")/eqy/$1
 seconds=${MUTANT_EQY_TIMEOUT:-900}
-IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F '\t' -v id="$1" '!/^#/ && $1 == id' "$table")
+IFS=$'\t' read -r _ _ _ file line old new _ _ build _ < <(awk -F '\t' -v id="$1" '!/^#/ && $1 == id' "$table")
 module=${2:-$(basename "$file" .sv)}
 
 rm -rf "$work" && mkdir -p "$work/gate"
@@ -20,9 +20,19 @@ LINE=$line OLD=$old NEW=$new awk 'FNR == ENVIRON["LINE"] { at = index($0, ENVIRO
   $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) } 1' \
   "$file" >"$work/gate/${file##*/}"
 
-# every file of the default build, with the row file taken from the copy in the gate
+# every file of the row's build, with the row file taken from the copy in the gate
 # and the proof environments of dv/mutants, which drive a module's inputs as its neighbours do
-gold="$(grep -o -E '^rtl/[A-Za-z0-9_]+\.sv' rtl/wv_default.f | sed -e "s|^|$PWD/|" | tr '\n' ' ') $(ls "$PWD"/dv/mutants/*.sv | tr '\n' ' ')"
+list_files() {
+  local entry
+  while read -r entry; do
+    case $entry in
+    -f\ *) list_files "${entry#-f }" ;;
+    rtl/*.sv) echo "$PWD/$entry" ;;
+    esac
+  done < <(sed -e 's|//.*||' "$1")
+}
+[[ $build == stripped ]] && build=default
+gold="$(list_files "rtl/wv_$build.f" | tr '\n' ' ') $(ls "$PWD"/dv/mutants/*.sv | tr '\n' ' ')"
 gate=${gold/$PWD\/$file/$work\/gate\/${file##*/}}
 extra=$PWD/dv/mutants/$module.match
 cd "$work"

@@ -1,0 +1,2 @@
+`include "wv_chain_test_showers.svh"
+`include "wv_chain_test_reload.svh"

@@ -8,7 +8,8 @@ transmitter models and an APB host. Every run is one line of
 ``dv/tests.list`` and runs under Verilator and under the event-driven
 simulator. Concurrent assertions in bound checker modules run in every run.
 Line and branch coverage and the cover points below are measured by ``make
-coverage`` on the Verilator runs.
+coverage`` on the Verilator runs. The candidate classifier has benches of its
+own, whose runs are lines of the same list (see Candidate classifier).
 
 Benches
 -------
@@ -147,19 +148,22 @@ Coverage
 ``make coverage`` builds every bench once per build with Verilator's line and
 user coverage, runs every Verilator line of ``dv/tests.list`` on these
 builds, merges the data files of all runs and writes the report
-``coverage/report.txt`` in the build folder. Lines are counted from the lcov
-records of the merged data. A branch is one branch point (``if``, ``else``,
-case item or conditional operator arm) of a source line, counted once over
-every instance and both builds. The bar is 90 % of the lines and 90 % of the
-branches of every RTL file.
+``coverage/report.txt`` in the build folder. The RTL files are those of the
+file lists of every build (``rtl/wv_default.f``, ``rtl/wv_stripped.f`` and
+``rtl/wv_classifier.f``), including the lists that they name with ``-f``, and
+the report gives a total for each list as well as for each file. Lines are
+counted from the lcov records of the merged data. A branch is one branch point
+(``if``, ``else``, case item or conditional operator arm) of a source line,
+counted once over every instance and build. The bar is 90 % of the lines and
+90 % of the branches of every RTL file.
 
 The target fails when a run fails (a listed known failure still counts its
 coverage), a run leaves no data file, the merge fails, no line or cover point
 was measured, a file is under the bar, or a cover point is missed, unless the
 file or the point is listed with its reason in
 ``dv/coverage/known_misses.list``. Exclusions are Verilator ``coverage_off``
-lines in ``dv/coverage/exclusions.vlt``, each with its reason. There are four,
-all of the same kind. Verilator never counts an ``if`` arm of a function that
+lines in ``dv/coverage/exclusions.vlt``, each with its reason. There are six,
+of two kinds. Verilator never counts an ``if`` arm of a function that
 ends in a ``return`` (version 5.052), so such an arm reads zero
 whether it runs or not. The pointer wrap and the two lap cases of the fill in
 ``wv_deskew_fifo`` and the signed top slice in ``wv_solver_column`` are such
@@ -170,12 +174,23 @@ ahead of the write address on the same lap, ever runs is not measured. The
 target fails when an excluded line no longer holds an ``if``, so that an edit
 of these files cannot move an exclusion onto another line unnoticed.
 
-The files ``wv_pkg.sv``, ``wv_crc_pkg.sv`` and ``wv_top.sv`` have no points,
-because they hold declarations, functions that are inlined into their callers,
-instances and continuous assignments only.
+The functions ``rows_after`` and ``layers_needed`` of ``wv_bdt_score`` size
+its carry-save tree. They are called by localparams alone, so they run at
+elaboration and never in simulation, and their lines would read zero in every
+run. Each is excluded as the range of lines from its ``function`` line to its
+``endfunction`` line, and the target fails when a range no longer holds
+exactly one function.
 
-The figures below were measured by ``make coverage`` on the 186 Verilator runs
-of the four benches in both builds, all of which passed.
+The files ``wv_pkg.sv``, ``wv_crc_pkg.sv``, ``wv_bdt_pkg.sv``, ``wv_top.sv``
+and ``wv_bdt_top.sv`` have no points, because they hold declarations,
+functions that are inlined into their callers, instances and continuous
+assignments only.
+
+The figures below were measured by ``make coverage`` on the 221 Verilator runs
+of ``dv/tests.list``, all of which passed. Of these, 186 are runs of the four
+benches of the trigger processor in both builds, 4 of the chained bench and 31
+of the classifier's benches. The table below holds the trigger processor's
+files, and the classifier's files are given under Classifier coverage.
 
 .. list-table::
    :header-rows: 1
@@ -276,7 +291,7 @@ of the four benches in both builds, all of which passed.
      - 67 of 67 (100.0 %)
      - 12 of 12 (100.0 %)
      - meets the bar
-   * - all files
+   * - all files of ``rtl/wv_default.f``
      - 1,358 of 1,359 (99.9 %)
      - 362 of 362 (100.0 %)
      - meets the bar
@@ -477,4 +492,337 @@ Control, registers and reset
    * - ``wv_cover_top.c_input_first_cycle_after_reset``,
        ``c_access_first_cycle_after_reset``
      - lane words and an APB setup in the first cycle after reset
+     - hit
+
+Candidate classifier
+--------------------
+
+The candidate classifier ``wv_bdt_top`` is verified at three levels: on its
+own at the top level, as the tree engine and score unit chained in a unit
+bench, and on the output lane of the trigger processor. Its runs are lines of
+``dv/tests.list`` with the build ``classifier``, or ``classifier_deep`` for the
+top-level bench at three trees of depth 7, which runs under the event-driven
+simulator only. The chained bench runs in the trigger processor's ``default``
+build, so its Verilator runs count towards the coverage of both blocks.
+
+Classifier benches
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - device under test
+     - reference
+   * - ``bdt_top``
+     - ``wv_bdt_top`` at 16 trees of depth 4, and at 3 trees of depth 7
+     - transaction-level reference model of the output frames, the registers
+       and the counters, written from the interface specification
+   * - ``bdt_engine``
+     - ``wv_bdt_engine`` followed by ``wv_bdt_score``, at 16 trees of depth
+       4, 2 of depth 1, 1 of depth 2, 7 of depth 5 and 16 of depth 7
+     - reference arithmetic of the bench for the tree walk, the leaf sum, the
+       pass bit, the shift and the saturation
+   * - ``chain``
+     - ``wv_top`` driving ``wv_bdt_top`` through its output lane, with a
+       trained forest checked against the trainer's own results
+     - the trigger processor's reference model for its frames, and the
+       classifier's reference model and a second model of the bench for the
+       classifier's frames
+
+Classifier features and tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - feature
+     - corner cases
+     - tests
+   * - frame start
+     - a start on word 0, starts back-dated by one word, by several words and
+       to word 15, a start back-dated to the cycle after a word-15 slot and a
+       stray one index past it, corrupted indices of word 0 and word 1 after
+       gaps of several lengths, lone words, runs of words with index 15
+     - bdt_top ``back_dated``, ``errors``, ``random``
+   * - running frame and outcome
+     - holes, gaps and wrong indices, a word 0 in every slot of a running
+       frame, CRC, framing and lane-ID errors, every fault kind between good
+       frames
+     - bdt_top ``errors``, ``back_dated``, ``counters``
+   * - features
+     - float codes at 0, at powers of two and their neighbours and at full
+       scale, EM fractions around their steps, F3 equal to or above G, a G of
+       zero
+     - bdt_top ``features``
+   * - trees and scores
+     - every leaf reached, features equal to thresholds, leaves and biases at
+       the ends of their ranges at every shift, scores around the saturation
+       bounds of every shift, scores at, above and below positive and
+       negative pass thresholds, the classes alternating every cycle, every
+       part of a class's model and settings
+     - bdt_engine ``random``, ``thresholds``, ``extremes``, ``shift``,
+       ``pass``, ``interleave``, bdt_top ``classes``, ``random``
+   * - model, commit and epoch
+     - commits at every offset around a frame's first slot, with back-dated
+       frames, after a lone frame up to well past its score stage, the first
+       commit after reset, held staging writes and commits, the longest wait,
+       256 commits, a new model copied level by level
+     - bdt_top ``commit_boundary``, ``commit_drain``, ``commit_held``,
+       ``regs``, bdt_engine ``model_change``, chain ``reload``
+   * - thresholds, shifts and lane IDs
+     - writes in the cycles around those in which a frame takes them, the
+       score unit's settings changing every cycle
+     - bdt_top ``thresholds``, bdt_engine ``shadow``, chain ``reload``
+   * - registers and counters
+     - register header, reset values, reserved bits, read-only registers, the
+       PSLVERR map with the model window bounds, staging read-back, every
+       counter read around its event, a clear in the cycle before, of and
+       after each event, ``STRAYS`` saturated
+     - bdt_top ``regs``, ``counters``
+   * - unconfigured frames
+     - frames before the first commit, and after a reset until the next one
+     - bdt_top ``unconfigured``, ``reset_traffic``
+   * - reset
+     - reset in every input slot and output word of a frame and under
+       traffic, transfers open across reset and one held by a pending commit,
+       rx words and a transfer in the first cycle after reset, commits right
+       after reset, resets in the middle of frames of the unit bench
+     - bdt_top ``reset_mid``, ``reset_traffic``, bdt_engine ``reset``
+   * - chained blocks
+     - showers from the trigger processor scored by a trained forest,
+       commits and threshold writes around the first slots of frames under
+       traffic
+     - chain ``showers``, ``reload``
+
+Classifier coverage
+~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make coverage`` on the same 221 runs.
+The classifier's RTL is exercised by the 31 runs of ``bdt_top`` and
+``bdt_engine`` and by the 4 Verilator runs of ``chain``. The packages of the
+list are in the trigger processor's table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines hit
+     - branches hit
+     - result
+   * - ``wv_bdt_counters.sv``
+     - 26 of 26 (100.0 %)
+     - 11 of 12 (91.7 %)
+     - meets the bar
+   * - ``wv_bdt_ctrl.sv``
+     - 81 of 81 (100.0 %)
+     - 28 of 28 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_em_divider.sv``
+     - 49 of 49 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_engine.sv``
+     - 35 of 35 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_features.sv``
+     - 61 of 61 (100.0 %)
+     - 22 of 22 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_float_code.sv``
+     - 5 of 5 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_frame_rx.sv``
+     - 69 of 69 (100.0 %)
+     - 32 of 32 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_framer.sv``
+     - 121 of 121 (100.0 %)
+     - 54 of 54 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_model_store.sv``
+     - 64 of 64 (100.0 %)
+     - 22 of 22 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_pkg.sv``
+     - none
+     - none
+     - no points
+   * - ``wv_bdt_score.sv``
+     - 65 of 65 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - meets the bar
+   * - ``wv_bdt_top.sv``
+     - none
+     - none
+     - no points
+   * - ``wv_bdt_tree_slot.sv``
+     - 3 of 3 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - meets the bar
+   * - ``wv_reset_sync.sv``
+     - 7 of 7 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - meets the bar
+   * - all files of ``rtl/wv_classifier.f``
+     - 586 of 586 (100.0 %)
+     - 205 of 206 (99.5 %)
+     - meets the bar
+
+The missed branch is the saturating arm of the pass counters in
+``wv_bdt_counters``, which is taken only when a frame's passes would carry a
+counter past 2^32 − 1. No simulation reaches that count, and the branch is
+left in the count.
+
+Classifier cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in the modules
+``dv/checkers/wv_cover_bdt_*.sv``, each bound to the unit of its name. The
+``bdt_top`` bench reads all of them, and ``bdt_engine`` reads those of the
+tree engine and the score unit, which are then bound at all five of its
+sizes. The chained bench reads none of them. No point of the classifier is
+missed, so none is listed in ``dv/coverage/known_misses.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - cover point
+     - event
+     - result
+   * - ``wv_cover_bdt_frame_rx.c_start_word0``, ``c_start_right_after_frame``
+     - a frame starts on word 0, also in the cycle after a word-15 slot
+     - hit
+   * - ``wv_cover_bdt_frame_rx.c_back_dated_by_one``,
+       ``c_back_dated_inner``, ``c_back_dated_to_last_word``
+     - a start back-dated by one word, by 2 to 14 words, and to word 15
+     - hit
+   * - ``wv_cover_bdt_frame_rx.c_back_dated_at_bound``,
+       ``c_stray_one_past_bound``
+     - a start back-dated exactly to the cycle after the previous word-15
+       slot, and a stray whose index is one more
+     - hit
+   * - ``wv_cover_bdt_frame_rx.c_stray``, ``c_lost_frame``,
+       ``c_lost_frame_in_last_slot``
+     - a stray, and a word 0 inside a running frame, also in its last slot
+     - hit
+   * - ``wv_cover_bdt_frame_rx.c_gap_in_frame``, ``c_wrong_index_in_frame``
+     - ``rx_valid`` low, and an index other than the expected one or 0, in a
+       slot of a running frame
+     - hit
+   * - ``wv_cover_bdt_frame_rx.c_good_frame``, ``c_crc_error``,
+       ``c_framing_error``, ``c_lane_id_error``
+     - each outcome of a frame
+     - hit
+   * - ``wv_cover_bdt_frame_rx.c_sums_zeroed``
+     - a frame whose first slot is after word 2, so that its region sums are
+       zero
+     - hit
+   * - ``wv_cover_bdt_features.c_em_fraction_saturated``,
+       ``c_em_fraction_f3_equal_g``
+     - an EM fraction saturated by F3 above G, and by F3 equal to G
+     - hit
+   * - ``wv_cover_bdt_features.c_em_fraction_g_zero``,
+       ``c_em_fraction_g_zero_f3_set``
+     - a G of zero, also with F3 not zero
+     - hit
+   * - ``wv_cover_bdt_features.c_code_linear_top``, ``c_code_first_step``,
+       ``c_region_et_code_full``
+     - a candidate value of 511 and of 512 at the float code, and a region
+       E_T coded 0xFFF
+     - hit
+   * - ``wv_cover_bdt_engine.c_root_at_threshold``,
+       ``c_root_full_scale_at_threshold``
+     - a feature equal to the threshold at the root of tree 0, also with both
+       at 0xFFF
+     - hit
+   * - ``wv_cover_bdt_engine.c_invalid_candidate``
+     - a slot of a frame whose candidate is not valid enters the tree levels
+     - hit
+   * - ``wv_cover_bdt_score.c_saturated_high``, ``c_saturated_low``
+     - the shifted score saturated at 127 and at −128
+     - hit
+   * - ``wv_cover_bdt_score.c_score_top_fits``, ``c_score_bottom_fits``,
+       ``c_shift_largest``
+     - a shifted score of exactly 127 and of exactly −128, and a shift of 15
+     - hit
+   * - ``wv_cover_bdt_score.c_pass_at_equality``, ``c_fail_one_below``
+     - a score equal to the pass threshold, and one below it
+     - hit
+   * - ``wv_cover_bdt_score.c_shadow_load``
+     - the shadow loads new thresholds or shifts at a frame's first tag
+     - hit
+   * - ``wv_cover_bdt_model_store.c_commit_with_frame``,
+       ``c_commit_with_frame_at_access``, ``c_commit_with_back_dated_frame``
+     - a commit taken with a frame, with one whose first slot is the
+       commit's access cycle, and with a back-dated frame
+     - hit
+   * - ``wv_cover_bdt_model_store.c_commit_at_once``,
+       ``c_commit_at_once_next_cycle``, ``c_commit_at_once_after_wait``
+     - a commit taken at once, in the cycle after its write and after
+       frames kept it waiting
+     - hit
+   * - ``wv_cover_bdt_model_store.c_epoch_wrap``
+     - the epoch wraps from 255 to 0
+     - hit
+   * - ``wv_cover_bdt_model_store.c_frame_during_copy``
+     - a frame's first slot while a copy with the previous frame runs down
+       the levels
+     - hit
+   * - ``wv_cover_bdt_model_store.c_second_commit_after_copy``,
+       ``c_staging_write_after_copy``
+     - a held commit and a held staging write land in the cycle after the
+       copy
+     - hit
+   * - ``wv_cover_bdt_ctrl.c_transfer_held``, ``c_staging_write_held``,
+       ``c_second_commit_held``, ``c_held_transfer_completes``
+     - transfers held by a pending commit, and their completion
+     - hit
+   * - ``wv_cover_bdt_ctrl.c_read_while_pending``,
+       ``c_staging_read_while_pending``, ``c_error_write_while_pending``
+     - transfers that are not held while a commit is pending
+     - hit
+   * - ``wv_cover_bdt_ctrl.c_error_response``, ``c_misaligned``,
+       ``c_model_range_error``, ``c_write_to_read_only``
+     - PSLVERR, an unaligned address, a model window word out of range, and
+       a write to a read-only register
+     - hit
+   * - ``wv_cover_bdt_ctrl.c_commit_with_clear``
+     - one ``CTRL`` write that commits and clears the counters
+     - hit
+   * - ``wv_cover_bdt_counters.c_clear_with_frame_in``,
+       ``c_clear_with_frame_out``, ``c_clear_with_crc_error``,
+       ``c_clear_with_framing_error``, ``c_clear_with_stray``,
+       ``c_clear_with_lost_frame``, ``c_clear_with_jet_passes``,
+       ``c_clear_with_eg_passes``
+     - a clear in the cycle of each counter's event
+     - hit
+   * - ``wv_cover_bdt_counters.c_strays_saturated``
+     - ``STRAYS`` at its maximum
+     - hit
+   * - ``wv_cover_bdt_framer.c_scored_frame``, ``c_error_frame``,
+       ``c_unconfigured_frame``
+     - a frame sent scored, with an input error, and unconfigured
+     - hit
+   * - ``wv_cover_bdt_framer.c_back_dated_frame``,
+       ``c_last_word_only_frame``
+     - a frame sent with words missing before its first slot, also one that
+       started on word 15
+     - hit
+   * - ``wv_cover_bdt_framer.c_frames_back_to_back``,
+       ``c_every_result_passes``
+     - output frames back to back, and a frame in which all 16 results pass
+     - hit
+   * - ``wv_cover_bdt_top.c_reset_during_input``, ``c_reset_during_output``,
+       ``c_reset_during_transfer``, ``c_reset_while_pending``
+     - reset asserted while rx words arrive, while a frame leaves, during an
+       APB transfer and while a commit is pending
+     - hit
+   * - ``wv_cover_bdt_top.c_input_first_cycle_after_reset``,
+       ``c_access_first_cycle_after_reset``
+     - an rx word and an APB setup in the first cycle after reset
      - hit

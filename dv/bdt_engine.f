@@ -6,3 +6,5 @@ dv/unit/bdt_engine/wv_bdt_engine_agent.sv
 dv/unit/bdt_engine/wv_bdt_engine_tb.sv
 dv/checkers/wv_bdt_engine_checker.sv
 dv/checkers/wv_bdt_score_checker.sv
+dv/checkers/wv_cover_bdt_engine.sv
+dv/checkers/wv_cover_bdt_score.sv

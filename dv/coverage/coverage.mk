@@ -6,11 +6,14 @@ COVERAGE_KNOWN_MISSES := dv/coverage/known_misses.list
 COVERAGE_BAR ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# bench,test,build,seed of every Verilator line of the trigger processor's builds, whatever
-# FILTER says
-COVERAGE_RUNS := $(shell awk '{ sub(/\#.*/, "") } NF == 0 { next } \
-	NF == 5 && $$3 == "classifier" { next } \
-	NF == 5 && $$3 ~ /^(default|stripped)$$/ && $$4 ~ /^(verilator|sim)$$/ && $$5 ~ /^[0-9]+$$/ \
+# every build of the test list, the deep classifier benches included
+COVERAGE_BUILDS := $(BUILDS) classifier_deep
+
+# bench,test,build,seed of every Verilator line of the test list, whatever FILTER says
+COVERAGE_RUNS := $(shell awk -v builds='$(COVERAGE_BUILDS)' \
+	'BEGIN { n = split(builds, list, " "); for (i = 1; i <= n; i++) known[list[i]] = 1 } \
+	{ sub(/\#.*/, "") } NF == 0 { next } \
+	NF == 5 && ($$3 in known) && $$4 ~ /^(verilator|sim)$$/ && $$5 ~ /^[0-9]+$$/ \
 	{ if ($$4 == "verilator") print $$1 "," $$2 "," $$3 "," $$5; next } \
 	{ print "invalid,line" NR }' $(COVERAGE_TEST_LIST))
 
@@ -25,9 +28,9 @@ $(COVERAGE_DIR)/verilator/$(1)/%/status: $(SOURCES) Makefile dv/coverage/coverag
 	@$(VERILATOR) --binary --timing --assert -j 2 -O2 --x-assign unique --x-initial unique \
 	--coverage-line --coverage-user --top-module tb --Mdir $$(@D)/obj -o ../Vtb $(bench_params_$(1)) \
 	lint/verilator.vlt $(wildcard lint/verilator_dv.vlt) $(COVERAGE_EXCLUSIONS) \
-	-f $(call rtl_list,$(1)) -f dv/$$*.f > $$(@D)/build.log 2>&1; echo $$$$? > $$@
+	-f $(call bench_rtl_list,$(1)) -f dv/$$*.f > $$(@D)/build.log 2>&1; echo $$$$? > $$@
 endef
-$(foreach build,$(TP_BUILDS),$(eval $(call coverage_build_rule,$(build))))
+$(foreach build,$(COVERAGE_BUILDS),$(eval $(call coverage_build_rule,$(build))))
 
 # The runs read the vectors, whose fragment is included after this one, so their list is
 # expanded a second time, once every fragment has been read. The plusargs are defined after
@@ -66,5 +69,6 @@ $(foreach run,$(COVERAGE_RUNS),$(if $(filter invalid,$(call coverage_field,$(run
 coverage: $(COVERAGE_RESULTS) dv/coverage/coverage_report.sh $(COVERAGE_KNOWN_MISSES)
 	@VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) COVERAGE_EXCLUSIONS=$(COVERAGE_EXCLUSIONS) \
 	dv/coverage/coverage_report.sh $(COVERAGE_DIR) \
-	$(COVERAGE_BAR) $(COVERAGE_KNOWN_MISSES) $(sort $(foreach build,$(TP_BUILDS),$(call rtl_list,$(build)))) \
+	$(COVERAGE_BAR) $(COVERAGE_KNOWN_MISSES) \
+	$(sort $(foreach build,$(COVERAGE_BUILDS),$(call bench_rtl_list,$(build)))) \
 	-- $(COVERAGE_RESULTS)

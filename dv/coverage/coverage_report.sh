@@ -45,14 +45,24 @@ if ((${#data_files[@]} == 0)); then
   exit 1
 fi
 
-# every exclusion must still sit on the if line that its reason names
+# every exclusion must still sit on the if line or the function that its reason names
 if [[ -n ${COVERAGE_EXCLUSIONS:-} ]]; then
-  while read -r file line; do
-    if ! sed -n "${line}p" "$file" 2>/dev/null | grep -q '^ *if ('; then
-      echo "FAIL coverage exclusion: line $line of $file is not an if line"
+  while read -r file first last; do
+    if [[ -z $last ]]; then
+      if ! sed -n "${first}p" "$file" 2>/dev/null | grep -q '^ *if ('; then
+        echo "FAIL coverage exclusion: line $first of $file is not an if line"
+        failed=1
+      fi
+    elif ! sed -n "${first}p" "$file" 2>/dev/null | grep -q '^ *function ' ||
+      ! sed -n "${last}p" "$file" 2>/dev/null | grep -q '^ *endfunction'; then
+      echo "FAIL coverage exclusion: lines $first-$last of $file are not one function"
+      failed=1
+    elif sed -n "$((first + 1)),$((last - 1))p" "$file" | grep -q '^ *\(end\)\?function'; then
+      echo "FAIL coverage exclusion: lines $first-$last of $file hold more than one function"
       failed=1
     fi
-  done < <(sed -n -e 's/^coverage_off -file "\*\([^"]*\)" -lines \([0-9]*\)$/\1 \2/p' "$COVERAGE_EXCLUSIONS")
+  done < <(sed -n -e 's/^coverage_off -file "\*\([^"]*\)" -lines \([0-9]*\)\(-\([0-9]*\)\)\{0,1\}$/\1 \2 \4/p' \
+    "$COVERAGE_EXCLUSIONS")
 fi
 
 # merge
@@ -62,17 +72,41 @@ if ! "$verilator_coverage" --write "$dir/merged.dat" "${data_files[@]}" >"$dir/m
   exit 1
 fi
 
+# files of a list, and of the lists that it names with -f
+list_files() {
+  local entry
+  while read -r entry; do
+    if [[ $entry == "-f "* ]]; then
+      list_files "${entry#-f }"
+    else
+      echo "$entry"
+    fi
+  done < <(awk '{ sub(/\/\/.*/, "") } $1 == "-f" && NF >= 2 { print "-f " $2; next }
+    $1 ~ /\.sv$/ { print $1 }' "$1")
+}
+
+# one line a list and file, for the totals of each list
+members=$(for list in "${rtl_lists[@]}"; do
+  list_files "$list" | sed -e "s|^|$list |"
+done | sort -u)
+
 # Lines come from the lcov records. Branches are the branch points of the data file, each
 # counted once over every instance and build, because the lcov records also list the
 # line points that share a line as branches.
-units=$(awk '{ sub(/\/\/.*/, "") } $1 ~ /\.sv$/ { print $1 }' "${rtl_lists[@]}" | sort -u)
+units=$(awk '{ print $2 }' <<<"$members" | sort -u)
 {
   echo "# coverage of ${#data_files[@]} runs, bar ${bar} % of lines and of branches"
   echo "# unit lines branches verdict"
-  awk -v bar="$bar" -v units="$units" -v known_file="$known_misses" '
+  awk -v bar="$bar" -v units="$units" -v members="$members" -v known_file="$known_misses" '
     BEGIN {
       n = split(units, unit_list, "\n")
       for (i = 1; i <= n; i++) wanted[unit_list[i]] = 1
+      m = split(members, member_list, "\n")
+      for (i = 1; i <= m; i++) {
+        split(member_list[i], pair, " ")
+        if (!(pair[1] in list_seen)) { list_seen[pair[1]] = 1; list_order[++lists] = pair[1] }
+        in_list[pair[1], pair[2]] = 1
+      }
       while ((getline line < known_file) > 0) {
         sub(/#.*/, "", line)
         if (split(line, field, " ") >= 2) known[field[1]] = 1
@@ -132,11 +166,21 @@ units=$(awk '{ sub(/\/\/.*/, "") } $1 ~ /\.sv$/ { print $1 }' "${rtl_lists[@]}" 
           verdict = "FAIL"
           status = 1
         }
-        printf "%-28s %5d/%-5d %5.1f %%  %5d/%-5d %5.1f %%  %s\n", unit, lh, lt, lt ? 100 * lh / lt : 0, \
+        printf "%-32s %5d/%-5d %5.1f %%  %5d/%-5d %5.1f %%  %s\n", unit, lh, lt, lt ? 100 * lh / lt : 0, \
           bh, bt, bt ? 100 * bh / bt : 0, verdict
       }
       if (all_lines == 0) { print "FAIL no line points"; status = 1 }
-      printf "%-28s %5d/%-5d %5.1f %%  %5d/%-5d %5.1f %%\n", "all units", all_lines_hit, all_lines, \
+      for (j = 1; j <= lists; j++) {
+        lt = lh = bt = bh = 0
+        for (i = 1; i <= n; i++) {
+          unit = unit_list[i]
+          if (!((list_order[j], unit) in in_list)) continue
+          lt += lines[unit]; lh += lines_hit[unit]; bt += branches[unit]; bh += branches_hit[unit]
+        }
+        printf "%-32s %5d/%-5d %5.1f %%  %5d/%-5d %5.1f %%\n", "units of " list_order[j], lh, lt, \
+          lt ? 100 * lh / lt : 0, bh, bt, bt ? 100 * bh / bt : 0
+      }
+      printf "%-32s %5d/%-5d %5.1f %%  %5d/%-5d %5.1f %%\n", "all units", all_lines_hit, all_lines, \
         all_lines ? 100 * all_lines_hit / all_lines : 0, all_branches_hit, all_branches, \
         all_branches ? 100 * all_branches_hit / all_branches : 0
       print ""
@@ -154,7 +198,7 @@ units=$(awk '{ sub(/\/\/.*/, "") } $1 ~ /\.sv$/ { print $1 }' "${rtl_lists[@]}" 
 } >"$report"
 status=$?
 
-grep -E '^(all units|FAIL)| FAIL' "$report" | sed -e 's/^/coverage: /'
+grep -E '^(all units|units of|FAIL)| FAIL' "$report" | sed -e 's/^/coverage: /'
 grep -c 'KNOWN MISS$' "$report" | awk '$1 > 0 { print "coverage: " $1 " known misses" }'
 if ((status != 0 || failed != 0)); then
   echo "FAIL coverage (see $report)"

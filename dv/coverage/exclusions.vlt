@@ -1,8 +1,10 @@
 `verilator_config
 
+// Line numbers must follow every edit of these files. The report fails on a single excluded
+// line without an if, and on a range that no longer runs from a function to its end.
+
 // The if arms below end in a return, and the coverage counters never count such an arm of a
-// function, so each reads zero whether it runs or not and is excluded with its line. The line
-// numbers must follow every edit of these files, and the report fails on a line without an if.
+// function, so each reads zero whether it runs or not and is excluded with its line.
 
 // pointer wrap, taken every nine words on every lane
 coverage_off -file "*rtl/wv_deskew_fifo.sv" -lines 31
@@ -15,3 +17,12 @@ coverage_off -file "*rtl/wv_deskew_fifo.sv" -lines 111
 
 // signed top slice of the difference, taken at every call for the upper slice
 coverage_off -file "*rtl/wv_solver_column.sv" -lines 83
+
+// The functions below size the carry-save tree and are called by localparams alone, so they
+// run at elaboration and never in simulation.
+
+// rows_after
+coverage_off -file "*rtl/wv_bdt_score.sv" -lines 33-40
+
+// layers_needed
+coverage_off -file "*rtl/wv_bdt_score.sv" -lines 42-52

@@ -36,42 +36,42 @@ module wv_bdt_top
     $error("TREE_DEPTH must lie between 1 and %0d", MAX_TREE_DEPTH);
   end
 
-  logic                                                                  rst_sync_n;
+  logic rst_sync_n;
 
-  slot_t                                                                 rx_slot_x1;
-  frame_sums_t                                                           rx_features_sums;
-  frame_end_t                                                            rx_framer_end_x1;
-  rx_events_t                                                            rx_ctrl_events;
+  slot_t rx_slot_x1;
+  frame_sums_t rx_features_sums;
+  frame_end_t rx_framer_end_x1;
+  rx_events_t rx_ctrl_events;
 
-  tag_t                                                                  features_engine_tag_l0;
-  feature_t   [NUM_FEATURES-1:0]                                         features_engine_values_l0;
+  tag_t features_engine_tag_l0;
+  feature_t [NUM_FEATURES-1:0] features_engine_values_l0;
 
-  tag_t                                                                  engine_score_tag_lf;
-  logic       [   NUM_TREES-1:0][TREE_DEPTH-1:0]                         engine_score_path_lf;
+  tag_t engine_score_tag_lf;
+  logic [NUM_TREES-1:0][TREE_DEPTH-1:0] engine_score_path_lf;
 
-  tag_t                                                                  score_framer_tag_res;
-  result_t                                                               score_framer_result_res;
+  tag_t score_framer_tag_res;
+  result_t score_framer_result_res;
 
-  node_t      [ NUM_CLASSES-1:0][ NUM_TREES-1:0][ NUM_NODES-1:0]         store_engine_nodes;
-  logic       [ NUM_CLASSES-1:0][ NUM_TREES-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] store_score_leaves;
-  logic       [ NUM_CLASSES-1:0][    BIAS_W-1:0]                         store_score_bias;
-  epoch_t                                                                store_epoch;
-  logic                                                                  store_configured;
-  logic                                                                  store_ctrl_busy;
-  logic       [      BIAS_W-1:0]                                         store_ctrl_rdata;
+  node_t [NUM_CLASSES-1:0][NUM_TREES-1:0][NUM_NODES-1:0] store_engine_nodes;
+  logic [NUM_CLASSES-1:0][NUM_TREES-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] store_score_leaves;
+  logic [NUM_CLASSES-1:0][BIAS_W-1:0] store_score_bias;
+  epoch_t store_epoch;
+  logic store_configured;
+  logic store_ctrl_busy;
+  logic [BIAS_W-1:0] store_ctrl_rdata;
 
-  logic                                                                  ctrl_store_write;
-  logic                                                                  ctrl_store_commit;
-  model_addr_t                                                           ctrl_store_addr;
-  logic       [      BIAS_W-1:0]                                         ctrl_store_wdata;
-  logic       [  SIDEBAND_W-1:0]                                         ctrl_rx_lane_id;
-  logic       [  SIDEBAND_W-1:0]                                         ctrl_framer_tx_lane_id;
-  score_cfg_t                                                            ctrl_score_cfg;
+  logic ctrl_store_write;
+  logic ctrl_store_commit;
+  model_addr_t ctrl_store_addr;
+  logic [BIAS_W-1:0] ctrl_store_wdata;
+  logic [SIDEBAND_W-1:0] ctrl_rx_lane_id;
+  logic [SIDEBAND_W-1:0] ctrl_framer_tx_lane_id;
+  score_cfg_t ctrl_score_cfg;
 
-  logic                                                                  framer_ctrl_frame_out;
-  logic                                                                  framer_ctrl_passes_valid;
-  logic       [  PASS_INC_W-1:0]                                         framer_ctrl_jet_passes;
-  logic       [  PASS_INC_W-1:0]                                         framer_ctrl_eg_passes;
+  logic framer_ctrl_frame_out;
+  logic framer_ctrl_passes_valid;
+  logic [PASS_INC_W-1:0] framer_ctrl_jet_passes;
+  logic [PASS_INC_W-1:0] framer_ctrl_eg_passes;
 
   // reset release
   wv_reset_sync u_reset_sync (

@@ -14,6 +14,10 @@ module wv_bdt_engine_checker
     input logic     [   NUM_TREES-1:0][TREE_DEPTH-1:0]                engine_score_path_lf
 );
 
+  // Keep this checker out of line. Verilator would otherwise inline it into the bench's
+  // largest evaluation functions, which then compile noticeably slower.
+  /*verilator no_inline_module*/
+
   logic     [TREE_DEPTH:1]                   in_frame_q;
   logic     [TREE_DEPTH:1]                   first_q;
   logic     [TREE_DEPTH:1]                   valid_q;

@@ -30,6 +30,10 @@ module wv_bdt_framer_checker
     input logic       [SIDEBAND_W-1:0] tx_sideband
 );
 
+  // Keep this checker out of line. Verilator would otherwise inline it into the bench's
+  // largest evaluation functions, which then compile noticeably slower.
+  /*verilator no_inline_module*/
+
   localparam int unsigned STAGE_TX = WORDS_PER_FRAME - 1 + LATENCY;
   localparam int unsigned TX_DELAY = STAGE_TX - STAGE_RX;
   localparam int unsigned LANE_ID_DELAY = STAGE_TX + SB_LANE_ID - (WORDS_PER_FRAME + 1);

@@ -25,6 +25,10 @@ module wv_bdt_model_store_checker
     input logic [NUM_CLASSES-1:0][BIAS_W-1:0] store_score_bias
 );
 
+  // Keep this checker out of line. Verilator would otherwise inline it into the bench's
+  // largest evaluation functions, which then compile noticeably slower.
+  /*verilator no_inline_module*/
+
   // cycles from a take with a frame (u) to the end of each copy
   localparam int unsigned LEVEL0_DELAY = STAGE_LEVEL0 - STAGE_RX - 1;
   localparam int unsigned LEAF_DELAY = LEVEL0_DELAY + TREE_DEPTH;

@@ -87,15 +87,23 @@ class wv_bdt_forest;
     return total;
   endfunction
 
+  // Copy in loops, because Verilator expands a whole-array copy into one C++ statement an
+  // element, and for these arrays that took minutes to compile.
   function wv_bdt_forest copy();
     wv_bdt_forest other = new(trees, depth);
-    other.feature = feature;
-    other.threshold = threshold;
-    other.leaf = leaf;
-    other.bias = bias;
-    other.node_known = node_known;
-    other.leaf_known = leaf_known;
-    other.bias_known = bias_known;
+    for (int c = 0; c < CLASSES; c++) begin
+      other.bias[c] = bias[c];
+      other.bias_known[c] = bias_known[c];
+      for (int t = 0; t < MAX_TREES; t++) begin
+        for (int n = 0; n < MAX_LEAVES; n++) begin
+          other.feature[c][t][n] = feature[c][t][n];
+          other.threshold[c][t][n] = threshold[c][t][n];
+          other.leaf[c][t][n] = leaf[c][t][n];
+          other.node_known[c][t][n] = node_known[c][t][n];
+          other.leaf_known[c][t][n] = leaf_known[c][t][n];
+        end
+      end
+    end
     return other;
   endfunction
 endclass

@@ -20,3 +20,4 @@ dv/checkers/wv_cover_bdt_ctrl.sv
 dv/checkers/wv_cover_bdt_counters.sv
 dv/checkers/wv_cover_bdt_framer.sv
 dv/checkers/wv_cover_bdt_top.sv
+dv/checkers/wv_bdt_formal_props_checker.sv

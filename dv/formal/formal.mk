@@ -6,6 +6,9 @@ FORMAL_RUNS := deskew_fifo.prove deskew_fifo.cover sorter.prove_small sorter.pro
 	sorter.prove_wide sorter.prove_full \
 	sorter.cover receiver.prove receiver.cover latency.default_prove latency.stripped_prove \
 	latency.default_cover
+FORMAL_RUNS += bdt_latency.prove_small bdt_latency.prove_deep bdt_latency.cover bdt_hold.prove_small \
+	bdt_hold.prove_wide bdt_hold.cover bdt_commit.models_small bdt_commit.models_wide \
+	bdt_commit.epochs_small bdt_commit.epochs_wide bdt_commit.cover
 FORMAL_RESULTS := $(addprefix formal-,$(FORMAL_RUNS))
 
 .PHONY: formal $(FORMAL_RESULTS)

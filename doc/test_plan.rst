@@ -596,6 +596,41 @@ Classifier features and tests
        traffic
      - chain ``showers``, ``reload``
 
+Classifier proofs
+~~~~~~~~~~~~~~~~~
+
+``make formal`` runs three proof files of the classifier, each at small sizes
+and unbounded. Every property is also a concurrent assertion of
+``wv_bdt_formal_props_checker``, bound into ``wv_bdt_top`` in every run of
+``bdt_top`` at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - property
+     - sizes (trees, depth) and engine
+   * - ``bdt_latency``
+     - every started frame's words leave in order exactly 11 cycles after its
+       word-15 slot, none lost, duplicated or overlapped, with back-dated
+       starts, strays and resets free
+     - (1, 1) and (2, 7), ABC PDR
+   * - ``bdt_hold``
+     - a freely chosen slot's forwarded bits arrive in its output word 26
+       cycles later, or zero where the word was not taken
+     - (1, 1) and (2, 2), k-induction
+   * - ``bdt_commit``
+     - every node level, the leaves and the biases read by a candidate of a
+       configured frame carry the epoch of the frame and equal the staging
+       copy of its commit; the frame's word 4 carries that epoch, and an
+       unconfigured frame sends zero results and flag bit 6
+     - (1, 1) and (2, 2), k-induction
+
+The CRC, the result values and parts of the framer that a property does not
+read are left free in the hold and commit proofs. The harnesses read internal
+signals of the receiver, the model store and control to help the induction,
+so a rename there needs the harness changed too.
+
 Classifier coverage
 ~~~~~~~~~~~~~~~~~~~
 

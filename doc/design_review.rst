@@ -262,7 +262,8 @@ again by a reviewer new to it. Test names are those of ``dv/tests.list``.
      - minor
      - The copy is made at once only when no frame slot is anywhere from the
        input register to the score stage.
-     - bdt_top ``commit_drain``, the model store's checker
+     - bdt_top ``commit_drain``, the model store's checker, the
+       ``bdt_commit`` proof
    * - DR-C3
      - A first commit three cycles before a frame's word 0 reaches its first
        candidate by the staggered copy while an arrival rule calls the frame
@@ -271,7 +272,8 @@ again by a reviewer new to it. Test names are those of ``dv/tests.list``.
      - One rule for every commit: it applies to every frame whose first slot
        is its access cycle or later. Epoch and configured bit travel with the
        frame.
-     - bdt_top ``commit_boundary``, ``unconfigured``
+     - bdt_top ``commit_boundary``, ``unconfigured``, the ``bdt_commit``
+       proof
    * - DR-C4
      - One bit error in the index of word 0 loses the whole frame.
      - minor
@@ -294,7 +296,7 @@ again by a reviewer new to it. Test names are those of ``dv/tests.list``.
      - minor
      - TREE_DEPTH is at most 7, and L is 11 for every depth from 1 to 7.
      - every bdt_top test (the port checker's fixed latency), bdt_engine at
-       depths 1, 4 and 7
+       depths 1, 4 and 7, the ``bdt_latency`` proof at depths 1 and 7
    * - RC-1
      - A commit written just after a frame's first slot, with the next frame
        due in the last cycle before an at-once copy, holds APB writes for

@@ -307,13 +307,11 @@ class wv_bdt_model;
       pending_e = cycle + 1;
       count("commits at once");
     end
-    // the commit rule lets a copy that goes with a frame end later than the longest wait that the
-    // specification states (w + 16 + D + 7), so such copies are counted and logged, not failed
-    if (pending_u != NEVER && pending_e - pending_w > WORDS + depth + 7) begin
-      count("copies ending after the stated longest wait");
-      note($sformatf(
-           "model: the copy of the commit in cycle %0d ends in cycle %0d, %0d cycles after it",
-           pending_w, pending_e, pending_e - pending_w));
+    // a held transfer completes in e + 1, at most 2D + 29 cycles after w
+    if (pending_u != NEVER) begin
+      check(pending_e - pending_w <= 2 * depth + 28, $sformatf(
+            "model: the copy of the commit in cycle %0d ends in cycle %0d, %0d cycles after it",
+            pending_w, pending_e, pending_e - pending_w));
     end
     if (verbose && pending_u != NEVER) begin
       note($sformatf(

@@ -6,23 +6,33 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
 
-# the trigger processor's two builds, and the classifier's build
+# the trigger processor's two builds, the classifier's build and the correlator's build
 TOP := wv_top
 TP_BUILDS := default stripped
-BUILDS := $(TP_BUILDS) classifier
+BUILDS := $(TP_BUILDS) classifier correlator
 RTL_DIR ?= rtl
 rtl_list = $(RTL_DIR)/wv_$(1).f
 top_default := $(TOP)
 top_stripped := $(TOP)
 top_classifier := wv_bdt_top
+top_correlator := wv_pf_top
 
 # parameters of the top, and of the top-level bench in the stripped build
 top_params_default := -GEG_EN=1 -GSPY_EN=1
 top_params_stripped := -GEG_EN=0 -GSPY_EN=0
 top_params_classifier :=
+top_params_correlator :=
 bench_params_default :=
 bench_params_stripped := -GEG_EN=0 -GSPY_EN=0
 bench_params_classifier :=
+bench_params_correlator :=
+
+# benches of the correlator at the shortest and the longest track wait
+VARIANT_BUILDS := correlator_w0 correlator_w15
+bench_params_correlator_w0 := -GTRACK_WAIT=0
+bench_params_correlator_w15 := -GTRACK_WAIT=15
+list_build_correlator_w0 := correlator
+list_build_correlator_w15 := correlator
 
 # benches of the classifier at a small forest of deep trees, in the event-driven simulator only
 bench_params_classifier_deep := -GNUM_TREES=3 -GTREE_DEPTH=7
@@ -88,7 +98,7 @@ export KNOWN_FAILURES
 FILTER ?=
 TEST_LINES := $(shell awk -v filter='$(FILTER)' '{ sub(/\#.*/, "") } NF == 0 { next } \
 	index($$0, filter) == 0 { next } \
-	NF == 5 && $$3 ~ /^(default|stripped|classifier|classifier_deep)$$/ && $$4 ~ /^(verilator|sim)$$/ && $$5 ~ /^[0-9]+$$/ \
+	NF == 5 && $$3 ~ /^(default|stripped|classifier|classifier_deep|correlator|correlator_w0|correlator_w15)$$/ && $$4 ~ /^(verilator|sim)$$/ && $$5 ~ /^[0-9]+$$/ \
 	{ print $$1 "," $$2 "," $$3 "," $$4 "," $$5; next } { print "invalid,line" NR }' $(TEST_LIST))
 
 comma := ,
@@ -102,14 +112,14 @@ $(BUILD_DIR)/verilator/$(1)/%/status: $(SOURCES) Makefile
 	@mkdir -p $$(@D)
 	@$(VERILATOR) --binary --timing --assert -j 2 -O2 --x-assign unique --x-initial unique \
 	--top-module tb --Mdir $$(@D)/obj -o ../Vtb $(bench_params_$(1)) \
-	lint/verilator.vlt $(wildcard lint/verilator_dv.vlt) -f $(call rtl_list,$(1)) -f dv/$$*.f \
+	lint/verilator.vlt $(wildcard lint/verilator_dv.vlt) -f $(call bench_rtl_list,$(1)) -f dv/$$*.f \
 	> $$(@D)/build.log 2>&1; echo $$$$? > $$@
 endef
-$(foreach build,$(BUILDS),$(eval $(call verilator_build_rule,$(build))))
+$(foreach build,$(BUILDS) $(VARIANT_BUILDS),$(eval $(call verilator_build_rule,$(build))))
 
 # plusargs of every run, the last for the bench's APB host
 run_plusargs = +test=$(1) +seed=$(2) +wv_regs=$(CURDIR)/sw/wv_regs.h \
-	+wv_bdt_regs=$(CURDIR)/sw/wv_bdt_regs.h +vectors=$(abspath $(BUILD_DIR))/vectors
+	+wv_bdt_regs=$(CURDIR)/sw/wv_bdt_regs.h +wv_pf_regs=$(CURDIR)/sw/wv_pf_regs.h +vectors=$(abspath $(BUILD_DIR))/vectors
 
 verilator_prerequisites = $(call verilator_dir,$(1),$(3))/status
 verilator_command = --build-status $(call verilator_dir,$(1),$(3))/status -- \

@@ -4,6 +4,7 @@
 // and the testbenches read
 lint_off -rule UNUSEDPARAM -file "*rtl/wv_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/wv_bdt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/wv_pf_pkg.sv"
 
 // a staging word packs two 14-bit coefficients at bits 13:0 and 29:16, and the bits
 // between them are reserved

@@ -213,10 +213,11 @@ package wv_pf_pkg;
     SLOT_COMPLETE = 2'd2
   } slot_state_e;
 
+  // in the order of the STATUS bits
   typedef struct packed {
-    slot_state_e state;
-    logic good;
     logic used;
+    logic good;
+    slot_state_e state;
   } slot_status_t;
 
   // counters
@@ -275,6 +276,7 @@ package wv_pf_pkg;
   localparam int unsigned STATUS_TURN_BIT = 8;
 
   // register reset values
+  localparam logic PUPPI_EN_RESET = 1'b1;
   localparam logic [SIDEBAND_W-1:0] CALO_LANE_ID_RESET = 4'h8;
   localparam logic [SIDEBAND_W-1:0] TRACK_LANE_ID_RESET = 4'hA;
   localparam logic [SIDEBAND_W-1:0] OUT_LANE_ID_RESET = 4'hB;

@@ -235,11 +235,18 @@ Pass selection
 ~~~~~~~~~~~~~~
 
 At its start p_T, the pass of tick T looks at both slots in cycle p_T. A slot
-matches when it is complete, its outcome is good and its tick number equals T.
-When one slot matches, the pass reads its 16 tracks and its vertex, and the
-frame is used. When both match, the pass reads the slot written last. When
-none matches, the pass reads 16 invalid tracks and no vertex, the output frame
-is flagged with track frame missing, and ``TRACK_MISSING`` counts the pass.
+matches when it is complete, its outcome is good, its tick number equals T and
+no pass has read it yet. When one slot matches, the pass reads its 16 tracks
+and its vertex, and the frame is used. When both match, the pass reads the
+slot written last. When none matches, the pass reads 16 invalid tracks and no
+vertex, the output frame is flagged with track frame missing, and
+``TRACK_MISSING`` counts the pass.
+
+The pass of a calo frame with a calo input error selects no slot, because the
+tick number of such a frame cannot be trusted. It reads 16 invalid tracks and
+no vertex, and its output frame carries flag bit 1 but not bits 2 to 4.
+``TRACK_MISSING`` and ``NO_VERTEX`` do not count it. A frame read by one pass
+is never read again, so no track frame gives charged candidates twice.
 
 A slot is under read in the cycles p_T to p_T + 15 of the pass that reads it.
 
@@ -286,8 +293,8 @@ a window of 17 cycles. The two slots suffice at both edges.
   and counted unused, and the pass would find no match.
 
 A frame that ends later than the window is used by no pass of its tick. It is
-counted unused when it is written over, or read by a later tick whose number
-it carries.
+counted unused if it is written over before any pass reads it. A later pass
+that carries its tick number can still read it.
 
 Association and linking
 -----------------------
@@ -350,11 +357,14 @@ p = min(pT_j, 1023):
   below 256 and truncated above,
 * t = INV(m), with INV(m) = round(2^15 / (m + 0.5)) for m = 128 to 255 (values
   128 to 255, never halfway),
-* term(p, d) = floor(p² · t / 2^e).
+* term(p, d) = floor(p² · t · 4 / 2^e), in units of 2^−10.
 
-The sum never overflows. At full scale, 16 tracks at d = 1, it is
-16 · 1023² · 255. Each term lies within 0.8 % of p² · 256 / d, less its
-truncation, so α lies within 0.8 % plus 16 LSB of the exact sum.
+The terms are summed exactly in 34 bits, and α is the sum divided by 4 and
+rounded down. The sum never overflows. At full scale, 16 tracks at d = 1, it is
+16 · 1023² · 255 · 4. The table keeps t / 2^e within 0.56 % of 256 / d for
+every d from 1 to 7,688, and the two guard bits keep the truncation of 16
+terms and of the final division under 5 LSB, so α lies within 1 % or 1/16 of
+the exact sum, whichever is larger.
 
 Neutral candidates
 ------------------
@@ -439,16 +449,17 @@ output words, computed afresh by the rule of the lane framing, in words 8 to
    * - 2
      - track frame missing, no slot matched at the pass start
    * - 3
-     - track input error, a track frame whose outcome is not good has its
-       word-15 slot in cycles p_T − 18 to p_T − 2, dropped frames included
+     - track input error, bit 2 is set and a track frame whose outcome is not
+       good has its word-15 slot in cycles p_T − 18 to p_T − 2, dropped frames
+       included
    * - 4
      - no vertex, the frame read has vertex valid clear
    * - 11:5
      - zero
 
-A calo frame with a calo input error therefore gives no neutrals and leaves
-every used track unlinked, and a missing track frame gives no charged
-candidates. With vertex valid clear every used track counts as PV.
+A calo frame with a calo input error therefore gives neither neutral nor
+charged candidates, and a missing track frame gives no charged candidates.
+With vertex valid clear every used track counts as PV.
 ``NO_VERTEX`` counts each pass that reads a frame with vertex valid clear, in
 cycle p_T.
 
@@ -685,8 +696,11 @@ setup cycle is not seen.
 ``STATUS`` changes at the end of the cycles that the track slots section
 gives: a slot is being written from f + 2, complete from s + 17 (bit 2 set
 when the outcome is good), and read from p + 1. Bits 2 and 3 clear when the
-slot starts to be written. Bit 8 changes at the end of cycle f + 1 of a frame
-that is written.
+slot starts to be written. When a pass selects a slot in the cycle in which a
+frame starts to be written to it, the slot shows being written with bit 3
+clear from the next cycle. A frame that starts on its word 15 shows complete
+from s + 17. Bit 8 changes at the end of cycle f + 1 of a frame that is
+written.
 
 Counters
 ~~~~~~~~
@@ -798,8 +812,12 @@ Where requests meet
      - applies when its access cycle is s + 4 or earlier
      - Input frames
    * - calo frame with an input error and a good track frame
-     - tracks unlinked, no neutrals, flag bit 1
-     - Output frame
+     - no slot is read, no candidates, flag bit 1, the track frame stays for
+       a later pass with its tick number
+     - Pass selection
+   * - a second pass with the tick number of a frame already read
+     - the frame does not match again
+     - Pass selection
    * - good calo frame and no good track frame
      - no charged candidates, flag bit 2
      - Pass selection

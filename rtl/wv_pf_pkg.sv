@@ -98,6 +98,8 @@ package wv_pf_pkg;
   localparam int unsigned INV_W = 8;
   localparam int unsigned ALPHA_W = 32;
   localparam int unsigned ALPHA_FRAC_W = 8;
+  localparam int unsigned ALPHA_GUARD_W = 2;
+  localparam int unsigned ALPHA_SUM_W = ALPHA_W + ALPHA_GUARD_W;
   localparam int unsigned LINKED_W = PT_W + TRACK_INDEX_W;
   localparam int unsigned RESIDUAL_W = 25;
   localparam int unsigned NEUTRAL_PT_W = J_W;

@@ -163,15 +163,23 @@ module wv_pf_link
 
   always_ff @(posedge clk) begin
     if (core_link_valid_r4) begin
-      linked_r5         <= linked_r4;
-      fake_r5           <= fake_r4;
-      link_pair_keep_r5 <= payload_r4.pv && !fake_r4;
-      empty_r5          <= !payload_r4.used || fake_r4;
-      pile_up_r5        <= !payload_r4.pv;
-      pt_r5             <= payload_r4.pt;
-      eta_r5            <= payload_r4.eta;
-      phi_r5            <= payload_r4.phi;
-      charge_r5         <= payload_r4.charge;
+      linked_r5  <= linked_r4;
+      fake_r5    <= fake_r4;
+      empty_r5   <= !payload_r4.used || fake_r4;
+      pile_up_r5 <= !payload_r4.pv;
+      pt_r5      <= payload_r4.pt;
+      eta_r5     <= payload_r4.eta;
+      phi_r5     <= payload_r4.phi;
+      charge_r5  <= payload_r4.charge;
+    end
+  end
+
+  // cleared between tracks, because the pair units add their terms without an enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_pair_keep_r5 <= 1'b0;
+    end else begin
+      link_pair_keep_r5 <= core_link_valid_r4 && payload_r4.pv && !fake_r4;
     end
   end
 

@@ -148,11 +148,6 @@ module wv_pf_pass_core
   for (genvar object = 0; object < NUM_OBJECTS; object++) begin : g_pair
     wv_pf_pair_unit u_pair_unit (
         .clk                      (clk),
-        .core_pair_valid_r2       (assoc_core_valid_r2),
-        .core_pair_valid_r3       (valid_r3),
-        .core_pair_valid_r4       (valid_r4),
-        .core_pair_valid_r5       (valid_r5),
-        .core_pair_valid_r6       (valid_r6),
         .core_pair_first_r6       (first_r6),
         .core_pair_eta_r2         (assoc_core_eta_r2),
         .core_pair_phi_r2         (assoc_core_phi_r2),

@@ -284,6 +284,10 @@ module wv_pf_pass_core_checker
   ) && !core_ctrl_fake_r6))
   else $error("PUPPI terms kept for a track that is pile-up, unused or a fake, or dropped");
 
+  a_keep_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_r5 |-> !link_pair_keep_r5)
+  else $error("PUPPI keep bit set in a cycle without a track");
+
   // charged candidate contents
   a_unused_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,13 @@
++incdir+dv/pf/env
++incdir+dv/pf/tests
+dv/checkers/wv_pf_ctrl_checker.sv
+dv/checkers/wv_pf_finalizer_checker.sv
+dv/checkers/wv_pf_framer_checker.sv
+dv/checkers/wv_pf_front_checker.sv
+dv/checkers/wv_pf_link_checker.sv
+dv/checkers/wv_pf_pair_unit_checker.sv
+dv/checkers/wv_pf_pass_core_checker.sv
+dv/checkers/wv_pf_track_slots_checker.sv
+dv/pf/env/wv_pf_dv_if.sv
+dv/pf/env/wv_pf_dv_pkg.sv
+dv/pf/tb/wv_pf_tb.sv

@@ -1,0 +1,1 @@
+`include "wv_pf_chain_test_classifier_error.svh"

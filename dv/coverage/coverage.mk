@@ -6,8 +6,8 @@ COVERAGE_KNOWN_MISSES := dv/coverage/known_misses.list
 COVERAGE_BAR ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# every build of the test list, the deep classifier benches included
-COVERAGE_BUILDS := $(BUILDS) classifier_deep
+# every build of the test list, the deep classifier and the track-wait benches included
+COVERAGE_BUILDS := $(BUILDS) classifier_deep $(VARIANT_BUILDS)
 
 # bench,test,build,seed of every Verilator line of the test list, whatever FILTER says
 COVERAGE_RUNS := $(shell awk -v builds='$(COVERAGE_BUILDS)' \

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: scripts/mutants_draw.sh [--follow] SEED [ROWS_PER_CLASS]
-# MUTANT_BLOCK=classifier draws from the classifier's units into its own table
+# MUTANT_BLOCK=classifier or correlator draws from that block's units into its own table
 # --follow moves each row to the one line that still holds its text, and takes out a row
 # whose text is on no line or on several; then rows are drawn until each class has its count
 set -euo pipefail
@@ -17,7 +17,8 @@ block=${MUTANT_BLOCK:-trigger}
 case $block in
 trigger) table=${MUTANT_TABLE:-dv/mutants.tsv} ;;
 classifier) table=${MUTANT_TABLE:-dv/mutants_classifier.tsv} ;;
-*) echo "mutants_draw.sh: MUTANT_BLOCK is trigger or classifier" >&2; exit 2 ;;
+correlator) table=${MUTANT_TABLE:-dv/mutants_correlator.tsv} ;;
+*) echo "mutants_draw.sh: MUTANT_BLOCK is trigger, classifier or correlator" >&2; exit 2 ;;
 esac
 work=${MUTANT_DIR:-build/mutants}/draw
 mkdir -p "$work"
@@ -56,7 +57,7 @@ fi
 awk -v OFS='\t' '
   BEGIN {
     split("wv_ctrl.sv wv_counters.sv wv_reset_sync.sv wv_aligner.sv wv_align_startup.sv wv_tick_vote.sv " \
-      "wv_bdt_ctrl.sv", list)
+      "wv_bdt_ctrl.sv wv_pf_ctrl.sv wv_pf_counters.sv", list)
     for (k in list) control_file[list[k]] = 1
     split("valid ready pready pending enable en state count ptr wptr rptr index sending first last done " \
       "commit busy arm push pop load sync fail stretch adopt realign configured epoch lap clear accept copy " \
@@ -93,8 +94,12 @@ awk -v OFS='\t' '
       rest = substr(rest, RSTART + RLENGTH)
     }
     print FILENAME, FNR, class, build, code
-  }' $(LC_ALL=C ls rtl/*.sv | grep -v -E '_pkg\.sv$' |
-  if [[ $block == classifier ]]; then grep -E '/wv_bdt_'; else grep -v -E '/wv_bdt_'; fi) >"$work/candidates.tsv"
+  }' $(LC_ALL=C ls rtl/*.sv | grep -v -E '_pkg\.sv$|/wv_pf_inverse_table\.sv$' |
+  case $block in
+  classifier) grep -E '/wv_bdt_' ;;
+  correlator) grep -E '/wv_pf_' ;;
+  *) grep -v -E '/wv_(bdt|pf)_' ;;
+  esac) >"$work/candidates.tsv"
 
 # the row test: the unit bench where there is one, else the top-level test nearest the unit
 test_of() {
@@ -119,6 +124,12 @@ test_of() {
   bdt_counters) echo bdt_top counters ;;
   bdt_model_store) echo bdt_top commit_boundary ;;
   bdt_*) echo bdt_top random ;;
+  pf_assoc | pf_pair_unit | pf_link | pf_pass_core) echo pf_core random ;;
+  pf_track_slots) echo pf_top window ;;
+  pf_calo_slots) echo pf_top lane_errors ;;
+  pf_ctrl) echo pf_top regs ;;
+  pf_counters) echo pf_top counters ;;
+  pf_*) echo pf_top random ;;
   *) echo top random ;;
   esac
 }
@@ -143,11 +154,12 @@ for class in control datapath; do
       LINE=$line OLD=$old NEW=$new awk 'FNR == ENVIRON["LINE"] { at = index($0, ENVIRON["OLD"])
         $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) } 1' \
         "$file" >"$work/$file"
-      [[ $block == classifier ]] && build=classifier
+      [[ $block == classifier || $block == correlator ]] && build=$block
       case $build in
       default) top=(--top-module wv_top -GEG_EN=1 -GSPY_EN=1) ;;
       stripped) top=(--top-module wv_top -GEG_EN=0 -GSPY_EN=0) ;;
       classifier) top=(--top-module wv_bdt_top) ;;
+      correlator) top=(--top-module wv_pf_top) ;;
       esac
       verilator --lint-only "${top[@]}" lint/verilator.vlt \
         -f "$work/rtl/wv_$build.f" </dev/null >"$work/lint.log" 2>&1 || continue

@@ -64,6 +64,7 @@ mutant() {
   case $build in
   default) top=(--top-module wv_top -GEG_EN=1 -GSPY_EN=1) ;;
   stripped) top=(--top-module wv_top -GEG_EN=0 -GSPY_EN=0) ;;
+  correlator) top=(--top-module wv_pf_top) ;;
   *) top=(--top-module wv_bdt_top) ;;
   esac
   if ! verilator --lint-only "${top[@]}" lint/verilator.vlt \
@@ -102,7 +103,8 @@ ids=("$@")
 ((${#ids[@]})) || mapfile -t ids < <(awk -F '\t' '!/^#/ && NF { print $1 }' "$table")
 rm -rf "$work/baseline"
 mkdir -p "$work"
-if ! make --no-print-directory VECTOR_DIR="$vectors" vectors >"$work/vectors.log" 2>&1; then
+if ! make --no-print-directory VECTOR_DIR="$vectors" PF_VECTOR_DIR="$vectors" vectors pf_vectors \
+  >"$work/vectors.log" 2>&1; then
   echo "FAIL mutants: test vectors (see $work/vectors.log)"
   exit 1
 fi

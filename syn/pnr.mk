@@ -10,6 +10,7 @@ pnr_stage_dir = $(PNR_WORK)/$(1)/asap7/$(top_$(2))/$(2)
 pnr_macros_default := 1
 pnr_macros_stripped := 0
 pnr_macros_classifier := 0
+pnr_macros_correlator := 0
 
 PNR_RUNS := $(foreach build,$(PNR_BUILDS),$(BUILD_DIR)/pnr/$(build)/checks.txt)
 .PHONY: pnr

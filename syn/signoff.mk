@@ -7,6 +7,8 @@ GLS_TESTS ?= smoke reset_traffic commit_traffic spy
 GLS_ROUTED_TESTS ?= $(GLS_TESTS)
 GLS_BDT_TESTS ?= smoke reset_traffic
 GLS_BDT_ROUTED_TESTS ?= $(GLS_BDT_TESTS)
+GLS_PF_TESTS ?= smoke reset_phase
+GLS_PF_ROUTED_TESTS ?= $(GLS_PF_TESTS)
 GLS_SEED ?= 1
 GLS_TIMEOUT ?= 3600
 GLS_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -17,19 +19,24 @@ GLS_EMPTY_MODELS = $(GLS_MODEL_DIR)/empty.v
 gls_bench_default := top
 gls_bench_stripped := top
 gls_bench_classifier := bdt_top
+gls_bench_correlator := pf_top
 gls_tests_synth_default = $(GLS_TESTS)
 gls_tests_synth_stripped = $(GLS_TESTS)
 gls_tests_synth_classifier = $(GLS_BDT_TESTS)
+gls_tests_synth_correlator = $(GLS_PF_TESTS)
 gls_tests_routed_default = $(GLS_ROUTED_TESTS)
 gls_tests_routed_stripped = $(GLS_ROUTED_TESTS)
 gls_tests_routed_classifier = $(GLS_BDT_ROUTED_TESTS)
+gls_tests_routed_correlator = $(GLS_PF_ROUTED_TESTS)
 gls_macro_models_default := $(MACRO_MODELS)
 gls_macro_models_stripped :=
 gls_macro_models_classifier :=
+gls_macro_models_correlator :=
 
-# The classifier is synthesized with the top's default sizes, and its bench passes
-# them by name, so its netlist declares them.
+# The classifier and the correlator are synthesized with the top's default
+# parameters, and their benches pass them by name, so their netlists declare them.
 gls_params_classifier := NUM_TREES=16 TREE_DEPTH=4
+gls_params_correlator := TRACK_WAIT=8
 gls_params = $(or $(gls_params_$(1)),$(subst -G,,$(top_params_$(1))))
 
 # macro Liberty files where the build maps macros, as in make synth

@@ -331,3 +331,114 @@ again by a reviewer new to it. Test names are those of ``dv/tests.list``.
      - minor
      - The specification defines ``LOST_FRAMES`` as counting such words.
      - bdt_top ``back_dated``, ``counters``
+
+Particle-flow correlator
+------------------------
+
+The correlator's plan was reviewed before design in the same way, and the
+specification's changes to the plan had one fresh review before its RTL
+settled (RP-1 to RP-6). Test names are bench and test of ``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-P1
+     - At W = 8 with both lanes back to back, the finalizer reads tick T's
+       objects after the active copy holds T + 1, so a jet of J = 400 with 100
+       of linked tracks gets T + 1's energy and position.
+     - serious
+     - The finalizer loads its own copy of the objects, the sums and the
+       settings at the hand-off. Four ticks are live at once.
+     - pf_top ``objects_switch`` at W = 0, 8 and 15, pf_core ``switch``, the
+       finalizer's checker
+   * - DR-P2
+     - A pion of pT 200 links to a π0 cluster of G = 20 inside a jet of
+       J = 220, is sent as an electron, and the jet's residual is 200, so the
+       output carries 400 for a deposit of 220.
+     - serious
+     - The jet subtracts max(G, linked pT) of each cluster in its window, and
+       a track linked to a cluster is an electron only when
+       pT ≤ G + (G >> ELE_TOL_SHIFT).
+     - pf_top ``double_count`` (the case, its mirror and the E/p edge),
+       pf_core ``electron``
+   * - DR-P3
+     - A bit error on the link into the classifier is flagged with flag bit 5
+       and re-sent with a fresh CRC, and the correlator sends a saturated
+       neutral with no flag.
+     - serious
+     - Calo flag bit 5 is a calo input error, flag bit 0 is forwarded.
+     - pf_top ``lane_errors``, pf_chain ``classifier_error``
+   * - DR-P4
+     - Reset after half a pass leaves its sums in the accumulators, so the
+       first frame after reset has a residual too low with no flag.
+     - serious
+     - The first track of each tick loads the accumulators instead of adding
+       to them.
+     - pf_top ``reset_phase`` (reset in every phase of a pass, from random
+       initial state), pf_core ``first_loads``
+   * - DR-P5
+     - Eight tracks of pT 1023 at ΔR² = 1 wrap a 23-bit α code, and four
+       fraction bits hold 1/3 as 0.3125.
+     - minor
+     - α is 32 bits with 8 fraction bits, coded by an 8-bit float code of all
+       32 bits.
+     - pf_core ``alpha_accuracy`` (NumPy double-precision sums), pf_top
+       ``full_scale``
+   * - DR-P6
+     - J = 1,000,000 less three clusters of 700,000 in a 21-bit subtract gives
+       a saturated neutral instead of 0.
+     - minor
+     - Residuals are signed and 25 bits wide before the clamp.
+     - pf_top ``full_scale``, pf_chain ``puppi_off``
+   * - DR-P7
+     - A 10 × 10 square in series with the table product does not fit the
+       clock.
+     - minor
+     - pT² is formed once per track in the association stage.
+     - ``make synth``
+   * - RP-1
+     - Sixteen PV tracks of pT 6 at ΔR² = 137 give α = 4.125 against an exact
+       4.204, an error above both 1 % and 1/16, because 16 truncated terms use
+       up the whole absolute margin.
+     - serious
+     - Each term keeps two guard bits and the sum is 34 bits, so α lies
+       within 0.56 % plus 5 LSB of the exact sum.
+     - pf_core ``alpha_accuracy``
+   * - RP-2
+     - A bad track frame at the edge shared by two 17-cycle windows flags a
+       tick that used its own good frame.
+     - minor
+     - The track-error flag is set only on a pass that found no frame.
+     - pf_top ``lane_errors``, ``window``
+   * - RP-3
+     - A calo frame whose tick number was hit by a bit error reads the next
+       tick's track frame, which that tick then reads again, so 16 charged
+       candidates are sent twice.
+     - minor
+     - A pass of a calo frame with an input error reads no slot, and a frame
+       is read by one pass at most.
+     - pf_top ``lane_errors``, ``window``
+   * - RP-4
+     - A selection and the start of a write in one cycle, and a start on word
+       15, each gave STATUS two values.
+     - minor
+     - The specification orders both.
+     - pf_top ``window``, the front's checker
+   * - RP-5
+     - The slot status type was packed in the reverse order of the STATUS
+       bits.
+     - minor
+     - Reordered.
+     - pf_top ``regs``
+   * - RP-6
+     - The window section and the counter table read differently on when a
+       late frame counts as unused.
+     - minor
+     - Reworded.
+     - pf_top ``window``

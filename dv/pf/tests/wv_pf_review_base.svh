@@ -1,9 +1,8 @@
 `ifndef WV_PF_REVIEW_BASE_SVH
 `define WV_PF_REVIEW_BASE_SVH
 
-// Every scenario of these tests starts from reset, so the slots and counters are known. Calo
-// frames have no valid object or a calo input error, so each output frame can be worked out from
-// the frame its pass reads without linking or PUPPI.
+// Scenarios start from reset and use calo frames with no valid object or with a calo input error,
+// so an output frame follows from the track frame its pass reads, without linking or PUPPI.
 virtual class wv_pf_review_test extends wv_pf_test;
 
   // output words seen on the pins
@@ -98,7 +97,7 @@ virtual class wv_pf_review_test extends wv_pf_test;
     return env.track().place_frame(e - (WORDS - 1), frame, fault);
   endfunction
 
-  function wv_pf_fault fault(wv_pf_fault_kind_e kind);
+  function wv_pf_fault track_fault(wv_pf_fault_kind_e kind);
     return env.stim.make_fault(kind, TRACK);
   endfunction
 
@@ -125,7 +124,9 @@ virtual class wv_pf_review_test extends wv_pf_test;
 
   function int fakes(wv_pf_frame frame);
     int count = 0;
-    for (int j = 0; j < TRACKS; j++) if (used(frame, j) && int'(frame.data[j][15:0]) > pt_max) count++;
+    for (int j = 0; j < TRACKS; j++) begin
+      if (used(frame, j) && int'(frame.data[j][15:0]) > pt_max) count++;
+    end
     return count;
   endfunction
 
@@ -159,15 +160,18 @@ virtual class wv_pf_review_test extends wv_pf_test;
       if (w < 4) tick_seen[15-4*w-:4] = tx_sideband[cycle];
       if (w >= 5 && w < 8) flags_seen[11-4*(w-5)-:4] = tx_sideband[cycle];
     end
-    check(tick_seen == tick, $sformatf(
-          "%s: output tick %04h, expected %04h", what, tick_seen, tick));
+    check(tick_seen == tick, $sformatf("%s: output tick %04h, expected %04h", what, tick_seen, tick
+          ));
     check(tx_sideband[first+4] == OUT_LANE_ID_RESET, $sformatf(
           "%s: output lane ID %0h", what, tx_sideband[first+4]));
     check(flags_seen == flags, $sformatf(
           "%s: output flags %03h, expected %03h", what, flags_seen, flags));
     check(bad_words == 0, $sformatf(
-          "%s: %0d output words differ from the %s", what, bad_words,
-          tracks == null ? "empty frame" : "candidates of the frame read"));
+          "%s: %0d output words differ from the %s",
+          what,
+          bad_words,
+          tracks == null ? "empty frame" : "candidates of the frame read"
+          ));
   endfunction
 
   // the pass of a calo frame as sent, word 15 in c, reading tracks or none

@@ -18,8 +18,9 @@ class wv_pf_test_review_flags extends wv_pf_review_test;
   // tick T's frame at the early edge, then a broken frame ending in p_T - 2, the one cycle that
   // the error ranges of T and T + 1 share; it carries tick T + 1, or tick T when earlier is set
   task shared_cycle(bit earlier);
-    string what = $sformatf("review_flags: broken frame of tick %s in p_T - 2",
-                            earlier ? "T" : "T + 1");
+    string what = $sformatf(
+        "review_flags: broken frame of tick %s in p_T - 2", earlier ? "T" : "T + 1"
+    );
     bit [15:0] tick = 16'(env.rng.next64());
     int flagged = stat("track input error flagged");
     wv_pf_frame calo[$];
@@ -35,7 +36,7 @@ class wv_pf_test_review_flags extends wv_pf_review_test;
     end
     send_calo(s, calo);
     void'(place(tracks[0], p - 18));
-    void'(place(earlier ? track_frame(tick) : tracks[1], p - 2, fault(FAULT_CRC)));
+    void'(place(earlier ? track_frame(tick) : tracks[1], p - 2, track_fault(FAULT_CRC)));
     bad_ends.push_back(p - 2);
     void'(place(tracks[2], p + 30));
     env.settle();
@@ -67,7 +68,7 @@ class wv_pf_test_review_flags extends wv_pf_review_test;
       tracks.push_back(track_frame(tick + 16'(k)));
     end
     send_calo(s, calo);
-    void'(place(tracks[1], p - 2, fault(FAULT_CRC)));
+    void'(place(tracks[1], p - 2, track_fault(FAULT_CRC)));
     bad_ends.push_back(p - 2);
     void'(place(tracks[1], p + 14));
     void'(place(tracks[2], p + 30));
@@ -86,6 +87,7 @@ class wv_pf_test_review_flags extends wv_pf_review_test;
     bit [15:0] tick = 16'(env.rng.next64());
     int flagged = stat("track input error flagged");
     int expected = 0;
+    int kind = env.rng.below(3);
     wv_pf_frame calo[$];
     wv_pf_fault broken;
     longint s;
@@ -95,10 +97,10 @@ class wv_pf_test_review_flags extends wv_pf_review_test;
     p = env.pass_start(s);
     for (int k = 0; k < 3; k++) calo.push_back(quiet_calo(tick + 16'(k)));
     send_calo(s, calo);
-    case (env.rng.below(3))
-      0: broken = fault(FAULT_CRC);
-      1: broken = fault(FAULT_HOLE);
-      default: broken = fault(FAULT_LANE_ID);
+    case (kind)
+      0: broken = track_fault(FAULT_CRC);
+      1: broken = track_fault(FAULT_HOLE);
+      default: broken = track_fault(FAULT_LANE_ID);
     endcase
     void'(place(track_frame(tick + 1), p + WORDS - d, broken));
     bad_ends.push_back(p + WORDS - d);
@@ -233,6 +235,7 @@ class wv_pf_test_review_flags extends wv_pf_review_test;
     string what = "review_flags: calo tick repeated, frames at the late edge";
     bit [15:0] tick = 16'(env.rng.next64());
     int missing = stat("track frame missing");
+    int vertices;
     wv_pf_frame calo[$];
     wv_pf_frame tracks[$];
     longint s;
@@ -257,16 +260,19 @@ class wv_pf_test_review_flags extends wv_pf_review_test;
     expect_pass({what, ", fourth pass"}, calo[3], s + 63, tracks[2]);
     expect_counter(what, TRACK_MISSING, 1);
     expect_counter(what, TRACK_UNUSED, 0);
-    expect_counter(what, NO_VERTEX, int'(no_vertex(tracks[0])) + int'(no_vertex(tracks[1])) +
-                   int'(no_vertex(tracks[2])));
+    vertices = 0;
+    foreach (tracks[k]) vertices += no_vertex(tracks[k]);
+    expect_counter(what, NO_VERTEX, vertices);
     check(stat("track frame missing") == missing + 1, {what, ": no pass missed its frame"});
   endtask
 
   // T + 1's frame ends one cycle past the late edge of the first calo frame of T + 1; a second
   // calo frame of T + 1 reads it when second is set, and later frames write over both slots
   task second_pass(bit second);
-    string what = $sformatf("review_flags: frame one past the late edge, %s",
-                            second ? "second pass of its tick" : "no second pass");
+    string what = $sformatf(
+        "review_flags: frame one past the late edge, %s",
+        second ? "second pass of its tick" : "no second pass"
+    );
     bit [15:0] tick = 16'(env.rng.next64());
     int late_reads = used_at(-16);
     wv_pf_frame calo[$];

@@ -90,7 +90,7 @@ class wv_pf_test_review_status extends wv_pf_review_test;
       foreach (frame_s[k]) begin
         if (frame_s[k] + 16 == t && slot_of[k] >= 0 && holds[slot_of[k]] == k) begin
           state[slot_of[k]] = 2;
-          good[slot_of[k]] = frame_good[k];
+          good[slot_of[k]]  = frame_good[k];
         end
       end
     end
@@ -147,9 +147,12 @@ class wv_pf_test_review_status extends wv_pf_review_test;
   // a frame back-dated on word first (14 or 15) with word-0 slot s; the slot it is written to is
   // empty (prior 0), holds a good frame no pass read (1), or one a pass read (2)
   task back_dated(int first, int prior, int offset);
-    string what = $sformatf("review_status: back-dated on word %0d over %s slot, STATUS in s + %0d",
-                            first, prior == 0 ? "an empty" : prior == 1 ? "an unread" : "a read",
-                            offset);
+    string what = $sformatf(
+        "review_status: back-dated on word %0d over %s slot, STATUS in s + %0d",
+        first,
+        prior == 0 ? "an empty" : prior == 1 ? "an unread" : "a read",
+        offset
+    );
     bit [15:0] tick = 16'(env.rng.next64());
     int back_dated_seen = env.model.stat("track back-dated");
     wv_pf_frame calo;
@@ -180,14 +183,14 @@ class wv_pf_test_review_status extends wv_pf_review_test;
     check(unused == (prior == 1) && (prior != 2 || read_by[0] == 0), {
           what, ": slot plan differs from the scenario"});
     if (prior == 2) begin
-      expect_pass({what, ", pass of the earlier frame"}, calo, s - 19 - env.track_wait,
-                  frame_read(0, tracks));
+      wv_pf_frame read = frame_read(0, tracks);
+      expect_pass({what, ", pass of the earlier frame"}, calo, s - 19 - env.track_wait, read);
     end
     expect_status({what, ", at the end"}, env.now() + 1, value);
     expect_counter(what, TRACK_UNUSED, unused);
     expect_counter(what, TRACK_FRAMING_ERR, 1);
-    check(env.model.stat("track back-dated") == back_dated_seen + 1, {
-          what, ": frame not back-dated"});
+    check(env.model.stat("track back-dated") == back_dated_seen + 1, {what, ": frame not back-dated"
+          });
   endtask
 
   virtual task body();

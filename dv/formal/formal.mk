@@ -9,6 +9,8 @@ FORMAL_RUNS := deskew_fifo.prove deskew_fifo.cover sorter.prove_small sorter.pro
 FORMAL_RUNS += bdt_latency.prove_small bdt_latency.prove_deep bdt_latency.cover bdt_hold.prove_small \
 	bdt_hold.prove_wide bdt_hold.cover bdt_commit.models_small bdt_commit.models_wide \
 	bdt_commit.epochs_small bdt_commit.epochs_wide bdt_commit.cover
+FORMAL_RUNS += pf_latency.prove_w0 pf_latency.prove_w8 pf_latency.prove_w15 pf_latency.cover \
+	pf_slots.prove_w0 pf_slots.prove_w8 pf_slots.cover pf_hold.framer_hold pf_hold.cover
 FORMAL_RESULTS := $(addprefix formal-,$(FORMAL_RUNS))
 
 .PHONY: formal $(FORMAL_RESULTS)

@@ -149,8 +149,8 @@ Coverage
 user coverage, runs every Verilator line of ``dv/tests.list`` on these
 builds, merges the data files of all runs and writes the report
 ``coverage/report.txt`` in the build folder. The RTL files are those of the
-file lists of every build (``rtl/wv_default.f``, ``rtl/wv_stripped.f`` and
-``rtl/wv_classifier.f``), including the lists that they name with ``-f``, and
+file lists of every build (``rtl/wv_default.f``, ``rtl/wv_stripped.f``,
+``rtl/wv_classifier.f`` and ``rtl/wv_correlator.f``), including the lists that they name with ``-f``, and
 the report gives a total for each list as well as for each file. Lines are
 counted from the lcov records of the merged data. A branch is one branch point
 (``if``, ``else``, case item or conditional operator arm) of a source line,
@@ -162,14 +162,16 @@ coverage), a run leaves no data file, the merge fails, no line or cover point
 was measured, a file is under the bar, or a cover point is missed, unless the
 file or the point is listed with its reason in
 ``dv/coverage/known_misses.list``. Exclusions are Verilator ``coverage_off``
-lines in ``dv/coverage/exclusions.vlt``, each with its reason. There are six,
-of two kinds. Verilator never counts an ``if`` arm of a function that
+lines in ``dv/coverage/exclusions.vlt``, each with its reason. There are
+seven, of two kinds. Verilator never counts an ``if`` arm of a function that
 ends in a ``return`` (version 5.052), so such an arm reads zero
 whether it runs or not. The pointer wrap and the two lap cases of the fill in
-``wv_deskew_fifo`` and the signed top slice in ``wv_solver_column`` are such
-arms, and are excluded with their line. Three of them are taken all the time
-under traffic (the wrap every nine words, the lap case after every wrap, the
-top slice in every product). Whether the third fill case, a read address
+``wv_deskew_fifo``, the signed top slice in ``wv_solver_column`` and the arm
+of the correlator's link that takes the higher index of a pair are such arms,
+and are excluded with their line. Four of them are taken all the time under
+traffic (the wrap every nine words, the lap case after every wrap, the top
+slice in every product, the link arm at every link to an object of odd index,
+which a cover point counts). Whether the third fill case, a read address
 ahead of the write address on the same lap, ever runs is not measured. The
 target fails when an excluded line no longer holds an ``if``, so that an edit
 of these files cannot move an exclusion onto another line unnoticed.
@@ -860,4 +862,313 @@ missed, so none is listed in ``dv/coverage/known_misses.list``.
    * - ``wv_cover_bdt_top.c_input_first_cycle_after_reset``,
        ``c_access_first_cycle_after_reset``
      - an rx word and an APB setup in the first cycle after reset
+     - hit
+
+Particle-flow correlator
+------------------------
+
+The particle-flow correlator ``wv_pf_top`` is verified at three levels: on its
+own at the top level, as the pass core in a unit bench, and behind the trigger
+processor, with and without the candidate classifier between them. Its runs
+are lines of ``dv/tests.list`` with the build ``correlator``, or
+``correlator_w0`` and ``correlator_w15`` for the top-level bench at the
+shortest and longest track wait. The chained benches run in the build
+``correlator`` with the other blocks' units added, so their Verilator runs
+count towards the coverage of every block that they hold.
+
+Correlator benches
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - device under test
+     - reference
+   * - ``pf_top``
+     - ``wv_pf_top`` at W = 8, 0 and 15
+     - transaction-level reference model of the output frames, the registers
+       and the counters, written from the interface specification
+   * - ``pf_core``
+     - ``wv_pf_pass_core``, driven at its ports as the front drives it
+     - reference of the bench for association, linking, charged candidates
+       and the PUPPI sum, with INV(m) from its formula, and the α vectors of
+       the NumPy model with their accuracy rule
+   * - ``pf_chain``
+     - ``wv_top`` in its default build driving the calo lane of
+       ``wv_pf_top``, with track frames of generated collisions
+     - the reference models of both blocks, and the bench's own linking and
+       double-precision residuals
+   * - ``pf_chain_bdt``
+     - ``wv_top``, ``wv_bdt_top`` and ``wv_pf_top`` in a chain, with bit
+       errors on the link into the classifier
+     - the reference models of all three blocks
+
+Correlator features and tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - feature
+     - corner cases
+     - tests
+   * - input frames
+     - on either lane, CRC errors, missing words, wrong indices and lane IDs,
+       early frames, strays, starts back-dated to every word, junk between
+       frames, calo flag bits 0 and 5 alone and together, a classifier frame
+       with flag bit 5
+     - pf_top ``lane_errors``, ``counters``, ``random``, pf_chain_bdt
+       ``classifier_error``
+   * - track slots and window
+     - a track frame ending at every offset from one cycle past the early edge
+       to two past the late edge, steady and changing skew, lone frames up to
+       40 cycles early, drops from back-dated starts, both slots matching,
+       unused frames, a slot selected in the cycle in which the next frame
+       starts over it, ``STATUS`` in every cycle around these
+     - pf_top ``window``, ``review_status``, ``review_flags``, ``counters``
+   * - pass flags
+     - track frame missing, a bad track frame at each edge of the range that
+       sets flag bit 3 and one cycle outside it, dropped frames in that range,
+       no vertex, a calo input error with a good track frame left for a later
+       pass, a second pass with the tick of a frame already read
+     - pf_top ``lane_errors``, ``review_flags``, ``limits``
+   * - association and linking
+     - ΔR² on both sides of every radius, ties between two e/γ clusters and
+       between two jets, a cluster beating a nearer jet, z0 at DZ_MAX and one
+       beyond, quality at QUALITY_MIN and one below, fakes at TRACK_PT_MAX and
+       one above, invalid objects
+     - pf_core ``distances``, ``ties``, ``vertex``, ``full_scale``,
+       ``invalid_objects``, ``random``, pf_top ``random``
+   * - charged candidates
+     - every type, the electron tolerance at its edge and one above for every
+       shift, pT of 16,383 and above
+     - pf_core ``electron``, ``full_scale``, pf_top ``double_count``,
+       ``full_scale``
+   * - PUPPI sum
+     - every mantissa and exponent of the term, α of zero and at full scale,
+       sums of 16 equal terms against the accuracy rule
+     - pf_core ``alpha_accuracy``, ``full_scale``, pf_top ``full_scale``
+   * - neutral candidates and weights
+     - negative residuals, eight clusters in a jet's window, weights clamped
+       at 0 and at 256, PUPPI off, neutral pT of 16,382 to 16,384, pT at
+       OUT_PT_MIN
+     - pf_top ``full_scale``, ``objects_switch``, ``double_count``,
+       ``limits``, pf_chain ``events``, ``puppi_off``
+   * - settings of a pass
+     - every setting written with an access cycle from c + W − 3 to c + W + 3,
+       the lane IDs from s + 1 to s + 7, passes back to back whose settings
+       differ in every field
+     - pf_top ``settings_cutoff``, ``objects_switch``, pf_core ``switch``
+   * - track wait
+     - W of 0 and of 15
+     - pf_top ``objects_switch`` and ``limits`` in the builds
+       ``correlator_w0`` and ``correlator_w15``
+   * - registers and counters
+     - register header, reset values, masks, read-only registers, PSLVERR, a
+       clear in the cycle before, of and after each counter's event, a clear
+       with ``PUPPI_EN`` set and clear, ``TRACK_LOST`` saturated
+     - pf_top ``regs``, ``counters``, ``limits``
+   * - reset
+     - reset in every cycle from p − 16 to p + 39 of a pass under traffic,
+       transfers open across reset and in the first cycle after it, resets of
+       the pass core from the pass start to past the hand-off
+     - pf_top ``reset_phase``, pf_core ``first_loads``
+   * - chained blocks
+     - collisions from the trigger processor, tick numbers that wrap, the
+       classifier between the blocks with bit errors on its input
+     - pf_chain ``events``, ``puppi_off``, pf_chain_bdt ``classifier_error``
+
+Correlator coverage
+~~~~~~~~~~~~~~~~~~~
+
+FIGURES_HERE
+
+Correlator cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in the modules
+``dv/checkers/wv_cover_pf_*.sv``, each bound to the unit of its name, and
+those of ``wv_cover_pf_top`` read the receivers' slots and events from the
+top. The ``pf_top`` and ``pf_chain`` benches read all of them, and ``pf_core``
+reads those of the link and the pass core. ``pf_chain_bdt`` reads none. The
+two points that no simulation can reach are listed with their reason in
+``dv/coverage/known_misses.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - cover point
+     - event
+     - result
+   * - ``wv_cover_pf_top.c_calo_good_frame``, ``c_calo_crc_error``,
+       ``c_calo_framing_error``, ``c_calo_lane_id_error``, and the same four
+       with ``c_track_``
+     - each outcome of a frame on each lane
+     - hit
+   * - ``wv_cover_pf_top.c_calo_missing_word``, ``c_track_missing_word``
+     - a slot of a running frame without a word
+     - hit
+   * - ``wv_cover_pf_top.c_calo_index_error``, ``c_track_index_error``
+     - a word in a running frame whose index is neither the expected one nor 0
+     - hit
+   * - ``wv_cover_pf_top.c_calo_lost_frame``, ``c_track_lost_frame``
+     - a word 0 inside a running frame, which starts early
+     - hit
+   * - ``wv_cover_pf_top.c_calo_stray``, ``c_track_stray``
+     - a word that can start no frame
+     - hit
+   * - ``wv_cover_pf_top.c_calo_back_dated``, ``c_track_back_dated``
+     - a frame that starts back-dated
+     - hit
+   * - ``wv_cover_pf_calo_slots.c_lane_error_flag``,
+       ``c_upstream_error_flag``, ``c_both_flags``
+     - a good calo frame with flag bit 0, with flag bit 5, and with both
+     - hit
+   * - ``wv_cover_pf_calo_slots.c_frame_on_last_word``,
+       ``wv_cover_pf_track_slots.c_start_on_last_word``
+     - a calo frame and a written track frame that start on their word 15
+     - hit
+   * - ``wv_cover_pf_top.c_calo_lane_id_at_cutoff``,
+       ``c_calo_lane_id_after_cutoff``, and the same two with ``c_track_``
+     - a lane-ID register changed by a write whose access cycle is s + 4 of a
+       frame, and s + 5
+     - hit
+   * - ``wv_cover_pf_front.c_window_late_edge``
+     - a pass reads a frame whose slot became complete in its start cycle, so
+       the frame ended in p − 2 (e = c + W − 1)
+     - hit
+   * - ``wv_cover_pf_front.c_window_past_late_edge``
+     - the good frame of the pass's tick ends in p − 1 (e = c + W) and is still
+       being written, so the pass finds no frame
+     - hit
+   * - ``wv_cover_pf_front.c_window_early_edge``
+     - the next frame into the slot under read starts in s = p − 1, so each
+       word that it writes lands right after the read of that word (with
+       frames back to back the frame read ended in e = c + W − 17)
+     - hit
+   * - ``wv_cover_pf_front.c_window_past_early_edge``
+     - that frame starts in s = p − 2 and writes over the frame of the pass's
+       tick in the cycle before the pass, which then finds no frame
+       (e = c + W − 18)
+     - hit
+   * - ``wv_cover_pf_track_slots.c_dropped``, ``c_dropped_one_word_early``
+     - a frame dropped from the slot under read, also one that starts in
+       s = p − 2
+     - hit
+   * - ``wv_cover_pf_track_slots.c_written_behind_read``,
+       ``c_back_dated_behind_read``
+     - words written to the slot under read after their reads, also from a
+       back-dated start
+     - hit
+   * - ``wv_cover_pf_track_slots.c_unused``, ``c_selected_as_written_over``
+     - a good frame that no pass read written over, and a frame that a pass
+       selects in the cycle in which the next frame starts over it
+     - hit
+   * - ``wv_cover_pf_track_slots.c_both_slots_waiting``,
+       ``wv_cover_pf_pass_reader.c_both_slots_match``
+     - both slots complete, good and unread, and both matching a pass
+     - hit
+   * - ``wv_cover_pf_pass_reader.c_track_frame_missing``, ``c_no_vertex``
+     - a pass without a frame, and one that reads a frame without a vertex
+     - hit
+   * - ``wv_cover_pf_pass_reader.c_calo_error_pass``,
+       ``c_calo_error_pass_with_match``, ``c_lane_error_pass``
+     - a pass of a calo frame with an input error, also while a slot matches
+       its tick, and a pass of a good frame with flag bit 0
+     - hit
+   * - ``wv_cover_pf_pass_reader.c_track_error_early_edge``,
+       ``c_track_error_past_early_edge``, ``c_track_error_late_edge``,
+       ``c_track_error_past_late_edge``
+     - a pass without a frame after a bad track frame that ended in p − 18,
+       p − 19, p − 2 and p − 1
+     - hit
+   * - ``wv_cover_pf_pass_reader.c_setting_at_cutoff``,
+       ``c_setting_after_cutoff``
+     - a setting changed by a write whose access cycle is c + W, and
+       c + W + 1
+     - hit
+   * - ``wv_cover_pf_link.c_tie_two_clusters``, ``c_tie_two_jets``
+     - a used track at the same smallest ΔR² from two e/γ clusters, and from
+       two jets with no cluster in reach
+     - hit
+   * - ``wv_cover_pf_link.c_link_to_odd_index``
+     - a link to an object of odd index, won by the higher index of a pair
+     - hit
+   * - ``wv_cover_pf_link.c_charged_empty``, ``c_charged_hadron``,
+       ``c_electron``, ``c_charged_pile_up``, ``c_fake``
+     - each charged candidate type, and a fake track
+     - hit
+   * - ``wv_cover_pf_link.c_electron_at_limit``, ``c_hadron_above_limit``
+     - a PV track linked to a cluster with pT at the electron limit, and one
+       above it
+     - hit
+   * - ``wv_cover_pf_link.c_charged_pt_top``, ``c_charged_pt_saturated``
+     - a charged candidate of pT 16,383, and one saturated to it
+     - hit
+   * - ``wv_cover_pf_finalizer.c_neutral_hadron``, ``c_photon``,
+       ``c_neutral_empty``, ``c_neutral_below_out_pt_min``
+     - each neutral candidate type, and a neutral emptied by OUT_PT_MIN
+     - hit
+   * - ``wv_cover_pf_finalizer.c_weight_clamped_zero``,
+       ``c_weight_clamped_full``, ``c_weight_exactly_full``,
+       ``c_weight_fraction``
+     - a PUPPI weight clamped at 0 by a code of α below its zero, clamped at
+       256, exactly 256 from the slope, and between 0 and 256
+     - hit
+   * - ``wv_cover_pf_finalizer.c_residual_negative``,
+       ``c_every_cluster_in_jet_window``
+     - a residual below zero, and a jet with all eight clusters in its window
+     - hit
+   * - ``wv_cover_pf_finalizer.c_neutral_pt_top``, ``c_neutral_pt_saturated``
+     - a neutral candidate of weighted pT 16,383, and one saturated to it
+     - hit
+   * - ``wv_cover_pf_pass_core.c_passes_back_to_back``, ``c_pass_after_gap``
+     - passes 16 cycles apart, and a pass after idle cycles
+     - hit
+   * - ``wv_cover_pf_framer.c_frames_back_to_back``,
+       ``c_two_headers_pending``
+     - output frames back to back, and the header of the next pass taken
+       before the charged words of the last
+     - hit
+   * - ``wv_cover_pf_ctrl.c_error_response``, ``c_unaligned``,
+       ``c_unlisted``, ``c_write_to_read_only``
+     - PSLVERR, an unaligned and an unlisted address, and a write to a
+       read-only register
+     - hit
+   * - ``wv_cover_pf_ctrl.c_clear_with_puppi_on``, ``c_clear_with_puppi_off``,
+       ``c_transfers_back_to_back``
+     - a ``CTRL`` write that clears the counters with ``PUPPI_EN`` set and
+       with it clear, and transfers without an idle cycle between them
+     - hit
+   * - ``wv_cover_pf_counters.c_clear_with_frame_count``,
+       ``c_clear_with_event_count``, ``c_clear_with_fake_track``
+     - a clear in the cycle of an event of a frame counter, of a 16-bit
+       counter and of ``FAKE_TRACKS``
+     - hit
+   * - ``wv_cover_pf_counters.c_event_count_saturated``
+     - an event of a 16-bit counter at its maximum
+     - hit
+   * - ``wv_cover_pf_counters.c_frame_count_saturated``
+     - a frame counted by a 32-bit frame counter at its maximum
+     - missed, because the counters count at most one frame in 16 cycles,
+       so saturation takes 2^36 cycles
+   * - ``wv_cover_pf_counters.c_fake_tracks_saturated``
+     - a fake track counted by ``FAKE_TRACKS`` at its maximum
+     - missed, because at most one fake a cycle is counted, so saturation
+       takes 2^32 cycles
+   * - ``wv_cover_pf_top.c_reset_during_calo_input``,
+       ``c_reset_during_track_input``, ``c_reset_during_output``,
+       ``c_reset_during_transfer``, ``wv_cover_pf_pass_reader.c_reset_during_pass``,
+       ``wv_cover_pf_pass_core.c_reset_during_tracks``,
+       ``c_reset_at_handoff``
+     - reset asserted while words arrive on either lane, while a frame
+       leaves, during an APB transfer, while a pass reads its tracks, with
+       tracks in the pass core's stages and in its hand-off cycle
+     - hit
+   * - ``wv_cover_pf_top.c_input_first_cycle_after_reset``,
+       ``c_access_first_cycle_after_reset``
+     - words on both lanes and an APB setup in the first cycle after reset
      - hit

@@ -9,3 +9,6 @@
 `include "wv_pf_test_reset_phase.svh"
 `include "wv_pf_test_regs.svh"
 `include "wv_pf_test_counters.svh"
+`include "wv_pf_test_review_flags.svh"
+`include "wv_pf_test_review_status.svh"
+`include "wv_pf_test_limits.svh"

@@ -373,7 +373,7 @@ settled (RP-1 to RP-6). Test names are bench and test of ``dv/tests.list``.
        neutral with no flag.
      - serious
      - Calo flag bit 5 is a calo input error, flag bit 0 is forwarded.
-     - pf_top ``lane_errors``, pf_chain ``classifier_error``
+     - pf_top ``lane_errors``, pf_chain_bdt ``classifier_error``
    * - DR-P4
      - Reset after half a pass leaves its sums in the accumulators, so the
        first frame after reset has a residual too low with no flag.
@@ -409,13 +409,14 @@ settled (RP-1 to RP-6). Test names are bench and test of ``dv/tests.list``.
      - serious
      - Each term keeps two guard bits and the sum is 34 bits, so α lies
        within 0.56 % plus 5 LSB of the exact sum.
-     - pf_core ``alpha_accuracy``
+     - pf_core ``alpha_accuracy`` (the case, and every sum of 16 equal terms
+       of pT 1 to 64 at every ΔR²)
    * - RP-2
      - A bad track frame at the edge shared by two 17-cycle windows flags a
        tick that used its own good frame.
      - minor
      - The track-error flag is set only on a pass that found no frame.
-     - pf_top ``lane_errors``, ``window``
+     - pf_top ``review_flags``, ``lane_errors``
    * - RP-3
      - A calo frame whose tick number was hit by a bit error reads the next
        tick's track frame, which that tick then reads again, so 16 charged
@@ -423,13 +424,13 @@ settled (RP-1 to RP-6). Test names are bench and test of ``dv/tests.list``.
      - minor
      - A pass of a calo frame with an input error reads no slot, and a frame
        is read by one pass at most.
-     - pf_top ``lane_errors``, ``window``
+     - pf_top ``review_flags``, ``lane_errors``
    * - RP-4
      - A selection and the start of a write in one cycle, and a start on word
        15, each gave STATUS two values.
      - minor
      - The specification orders both.
-     - pf_top ``window``, the front's checker
+     - pf_top ``review_status``, the front's checker
    * - RP-5
      - The slot status type was packed in the reverse order of the STATUS
        bits.
@@ -441,4 +442,4 @@ settled (RP-1 to RP-6). Test names are bench and test of ``dv/tests.list``.
        late frame counts as unused.
      - minor
      - Reworded.
-     - pf_top ``window``
+     - pf_top ``review_flags``

@@ -436,7 +436,7 @@ settled (RP-1 to RP-6). Test names are bench and test of ``dv/tests.list``.
        bits.
      - minor
      - Reordered.
-     - pf_top ``regs``
+     - pf_top ``review_status``, ``regs``
    * - RP-6
      - The window section and the counter table read differently on when a
        late frame counts as unused.

@@ -41,26 +41,26 @@ module wv_cover_pf_front
   assign newest_writing = front_ctrl_slot_status[!front_ctrl_turn].state == SLOT_WRITING;
   assign turn_tick = slots_reader_tick[front_ctrl_turn];
 
-  // late edge: the frame ends in p - 2, so its slot is complete in p
+  // the late edge, a frame ending in p - 2 whose slot is complete in p
   c_window_late_edge :
   cover property (@(posedge clk) disable iff (!rst_n)
       reader_slots_select_r0 && !complete_before[reader_slots_slot_r0]);
 
-  // one past: the frame of the pass's tick ends in p - 1 and is still being written at p
+  // one cycle past it, the frame of the pass's tick still being written at p
   c_window_past_late_edge :
   cover property (@(posedge clk) disable iff (!rst_n)
       front_ctrl_pass_events.missing && track_good && newest_writing &&
       slots_reader_tick[!front_ctrl_turn] == calo_reader_tick);
 
-  // early edge: the next frame into the slot under read starts in s = p - 1, and every
-  // word that it writes lands right after the read of that word
+  // The early edge is the next frame into the slot under read starting in s = p - 1, so that
+  // every word it writes lands right after the read of that word.
   c_window_early_edge :
   cover property (@(posedge clk) disable iff (!rst_n)
       track_rx_slot_x1.in_frame && track_rx_slot_x1.first && !front_ctrl_slot_events.dropped &&
       reader_slots_busy_r0 && reader_slots_slot_r0 == front_ctrl_turn &&
       reader_slots_word_r0 == track_rx_slot_x1.position);
 
-  // one past: that frame starts in s = p - 2 over the pass's frame, which is lost
+  // one cycle past it, that frame starting in s = p - 2 over the frame of the pass
   c_window_past_early_edge :
   cover property (@(posedge clk) disable iff (!rst_n)
       front_ctrl_pass_events.missing && !calo_reader_error && $past(

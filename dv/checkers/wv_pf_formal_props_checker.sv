@@ -200,8 +200,20 @@ module wv_pf_formal_props_checker
 
   assign tx_index = tx_data[DATA_W-1-:POSITION_W];
 
+  // A run from a random start has taken no reset edge before its first clock edge, so the
+  // output is checked from the edge after the first one in reset.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_sync_n) reset_seen <= 1'b1;
+  end
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_sync_n |-> !tx_valid)
+  assert property (@(posedge clk) reset_seen && !rst_sync_n |-> !tx_valid)
   else begin
     wv_pf_dv_pkg::error_count++;
     $error("tx_valid high in reset");

@@ -189,7 +189,7 @@ and ``wv_bdt_top.sv`` have no points, because they hold declarations,
 functions that are inlined into their callers, instances and continuous
 assignments only.
 
-The figures below were measured by ``make coverage`` on the 256 Verilator runs
+The figures below were measured by ``make coverage`` on the 255 Verilator runs
 of ``dv/tests.list``, all of which passed. Of these, 186 are runs of the four
 benches of the trigger processor in both builds, 4 of the chained bench, 31 of
 the classifier's benches and 35 of the correlator's. The table below holds the
@@ -638,7 +638,7 @@ so a rename there needs the harness changed too.
 Classifier coverage
 ~~~~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` on the same 256 runs.
+The figures below were measured by ``make coverage`` on the same 255 runs.
 The classifier's RTL is exercised by the 31 runs of ``bdt_top`` and
 ``bdt_engine``, by the 4 Verilator runs of ``chain`` and by the Verilator run
 of ``pf_chain_bdt``. The packages of the list are in the trigger processor's
@@ -986,7 +986,7 @@ Correlator features and tests
 Correlator coverage
 ~~~~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` on the same 256 runs.
+The figures below were measured by ``make coverage`` on the same 255 runs.
 The correlator's RTL is exercised by the 34 Verilator runs of ``pf_top``,
 ``pf_core`` and ``pf_chain``. ``pf_chain_bdt`` runs in the event-driven
 simulator only, because its Verilator build with coverage takes about half an

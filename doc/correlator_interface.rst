@@ -304,7 +304,7 @@ j of the pass:
 
 * it is used when its valid bit is set and its quality is QUALITY_MIN or more,
 * a used track is from the primary vertex (PV) when vertex valid is clear, or
-  when |z0 − vertex z| ≤ DZ_MAX, with z0 and vertex z as 10-bit two's
+  when \|z0 − vertex z\| ≤ DZ_MAX, with z0 and vertex z as 10-bit two's
   complement values and the difference exact, and otherwise it is pile-up,
 * for every valid object i, ΔR²_ij = (η_j − η_i)² + (φ_j − φ_i)², exact
   (0 to 7,688).
@@ -374,8 +374,8 @@ residual, from the linked pT and the objects of the same tick:
 
 * e/γ cluster k: r = G_k − linked pT of cluster k,
 * jet k: r = J_k − linked pT of jet k − Σ max(G_m, linked pT of cluster m), over
-  every valid e/γ cluster m with |row_m − row_k| ≤ 2 and
-  |column_m − column_k| ≤ 2.
+  every valid e/γ cluster m with \|row_m − row_k\| ≤ 2 and
+  \|column_m − column_k\| ≤ 2.
 
 r is exact and signed, and the residual is R = max(r, 0). Jet k is a neutral
 hadron when it is valid and R ≥ NEUTRAL_PT_MIN. e/γ cluster k is a photon

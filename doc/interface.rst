@@ -275,9 +275,10 @@ The frame read for a lane is in place when all 16 reads of the lane are in
 place and the read of row 15 is good. Its CRC is the check made on the write
 side for the word read for row 15, over the words from the newest word with
 index 0 before it. Each word enters the block rule of Lane framing by its place
-after that word 0, not by its word index. When the read of row 0 is the only
-read with word index 0, this is the CRC of the 16 words read. Otherwise the
-check covers fewer words and fails, except by a chance of one in 2^32.
+after that word 0, not by its word index, and a word past place 15 enters as
+word 15. When the read of row 0 is the only read with word index 0, this is the
+CRC of the 16 words read. Otherwise the check covers fewer or more words and
+fails, except by a chance of one in 2^32.
 
 Each tick every lane that is in sync at the start of the tick is checked, with
 the following outcome.
@@ -388,9 +389,9 @@ When at least one lane is held, the decision is made as follows.
 2. Every out-of-range lane, and every late lane whose lateness is not allowed,
    is refused. ``SKEW_ERR`` of the lane counts one, and the lane stays out of
    sync.
-3. A late lane whose lateness is allowed is accepted when its run length is 16.
-   Otherwise it stays out of sync and is judged again at the next decision,
-   without a count.
+3. A late lane whose lateness is allowed is accepted when the run length of
+   the frame that made it ready is 16. Otherwise the lane waits. It stays out
+   of sync and is judged again at the next decision, without a count.
 4. When a late lane is accepted, the read point is stretched by the largest
    accepted lateness d. Row 0 of T + 1 is read in cycle r_T + 16 + d instead
    of r_T + 16, and t_{T+1} is t_T + 16 + d. The accepted lanes and the early
@@ -412,10 +413,10 @@ When at least one lane is held, the decision is made as follows.
    of T + 2 carries the moved flag.
 6. Otherwise the early lanes join at row 0 of T + 1, read in cycle r_T + 16.
 
-When no lane is held and some lane is ready, the aligner returns to idle from
-cycle t_T + 3, as after a realign during T, and start-up takes the largest
-agreeing set again. When no lane is held and no lane is ready, the read point
-stays, every lane fails and all towers are zero.
+When no lane is held and some lane that is enabled in T + 1 is ready, the
+aligner returns to idle from cycle t_T + 3, as after a realign during T, and
+start-up takes the largest agreeing set again. When no lane is held and no such
+lane is ready, the read point stays, every lane fails and all towers are zero.
 
 The newest word 0 of a lane at a row 0 read in cycle r is the newest word 0 in
 order (one that follows a word 15, a break or reset) that arrived by cycle
@@ -547,9 +548,12 @@ enters run waits for row 15 of the first tick read, so it can stay pending for
 more than one tick.
 
 When the aligner is not in run and no row of a tick enters the solver, the
-copy is made at the end of the cycle after the request. A tick whose last rows
-still enter the solver after the aligner has left run holds the copy back until
-its row 15.
+copy is made at the end of the cycle after the request. A request made in cycle
+r − 1 is still pending when the aligner enters run in cycle r. A tick whose
+last rows still enter the solver after the aligner has left run holds the copy
+back until its row 15. A request still pending when a realign during a stretch
+or skip ends the run is copied at the end of the cycle after the access cycle
+of the realign.
 
 ``COMMIT_PENDING`` is set from the cycle after the request up to and including
 the copy cycle. ``STATUS`` shows the new epoch and ``CONFIGURED`` from the
@@ -897,7 +901,8 @@ transfer that spans reset.
 
 k is the lane (0 to 7), r the row and c the column of a tower (0 to 15), and e
 a spy entry (0 to 127). The staging copy and the spy buffer are not reset.
-Their words at offset 0xC answer with PSLVERR.
+Their words at offset 0xC answer with PSLVERR at once, also while a commit is
+pending.
 
 An APB write takes effect at the end of its access cycle, the cycle in which
 ``psel``, ``penable`` and ``pready`` are high. A read returns the value that
@@ -952,16 +957,19 @@ to 15 select no stream.
 A ``SPY_CTRL`` write with ``ARM`` set sets ``BUSY``, clears ``DONE`` and starts
 a capture with the ``SOURCE`` and ``FRAMES`` written with it. The capture
 starts with the first word 0 that the stream presents after the access cycle of
-that write, records 16·(``FRAMES`` + 1) words into entries 0 onwards, then
-clears ``BUSY`` and sets ``DONE``. Entry e holds the e-th word captured, its
-data and its sideband nibble. A source that selects no stream records nothing
-and leaves ``BUSY`` set until the next ``ARM``.
+that write and records 16·(``FRAMES`` + 1) words into entries 0 onwards. For
+sources 0 to 7, the word read for row 0 is a word 0. ``BUSY`` clears and
+``DONE`` sets at the end of the cycle after the last word is presented. Entry e
+holds the e-th word captured, its data and its sideband nibble. A source that
+selects no stream records nothing and leaves ``BUSY`` set until the next
+``ARM``.
 
 A ``SPY_CTRL`` write without ``ARM`` changes the register and its read-back but
 not a capture in progress. A write with ``ARM`` while ``BUSY`` is set restarts
-the capture from entry 0. While ``BUSY`` is set, a read of the spy window
-answers with PSLVERR. A read after ``DONE`` returns the captured words. Entries
-past the last captured word hold older contents.
+the capture from entry 0. A read of the spy window whose setup cycle has
+``BUSY`` set answers with PSLVERR. A read after ``DONE`` returns the captured
+words. The words recorded for a lane that is disabled or out of sync carry no
+meaning. Entries past the last captured word hold older contents.
 
 Reset
 -----
@@ -998,15 +1006,17 @@ Each outcome is given with its timing in the section named.
    * - commit request and a tick in progress
      - every row of the tick uses one set
      - Commit and epoch
-   * - commit request pending when the aligner enters run
+   * - commit request pending when the aligner enters run, one made in the
+       cycle before included
      - copied with row 15 of the first tick read
      - Commit and epoch
    * - staging write and commit copy in one cycle
      - the write lands in staging only
      - Commit and epoch
    * - staging write or commit request while a commit is pending
-     - waits with ``pready`` low until the copy cycle
-     - Commit and epoch
+     - waits with ``pready`` low until the copy cycle, except at offset 0xC,
+       which answers with PSLVERR at once
+     - Commit and epoch, Registers
    * - commit request completing in the copy cycle
      - treated as made in the next cycle
      - Commit and epoch
@@ -1023,7 +1033,7 @@ Each outcome is given with its timing in the section named.
      - cleared, then counted (reads 1)
      - Counters
    * - spy capture and a spy read
-     - the read answers with PSLVERR
+     - the read answers with PSLVERR when its setup cycle has ``BUSY`` set
      - Spy buffer
    * - spy capture and a write to the spy window
      - completes without error and changes nothing
@@ -1050,5 +1060,6 @@ Each outcome is given with its timing in the section named.
      - the tick completes with its frame, then the aligner returns to idle
      - Realign and lane enables
    * - realign during a stretch or a skip, in idle or in collect
-     - idle from the next cycle
-     - Realign and lane enables
+     - idle from the next cycle, and during a stretch or skip a pending
+       commit is copied at the end of that cycle
+     - Realign and lane enables, Commit and epoch

@@ -95,8 +95,9 @@ module wv_spy
   end
 
   // capture
-  assign capture_write_s1 = stream_valid_s1 && spy_ctrl_busy && !ctrl_spy_arm &&
-      (capture_active || stream_start_s1);
+  // The word presented in the cycle before an arm is still written, because the write takes
+  // effect at the end of the arm's access cycle. The arm keeps the address and the flags.
+  assign capture_write_s1 = stream_valid_s1 && spy_ctrl_busy && (capture_active || stream_start_s1);
   assign capture_last_s1 = capture_addr == {capture_frames, LAST_WORD};
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -224,18 +224,20 @@ the tick did not adopt a number.
 
 The decision is made while row 15 is read. The bounds of a stretch by each
 lateness 1 to 8 and of a skip by each surplus 1 to 8 are compares of the fill
-registers and the early distances against constants. They use the held lanes
-(in sync, enabled, no lap failure in rows 0 to 14), which come from registers
-and the lane enables, so the read of row 15 and its CRC bit reach only the
-verdicts, the events and the in-sync mask, not the decision. The largest
-accepted lateness and the largest allowed surplus are priority picks over
-eight bits. A skip also needs the surplus count at 2 from the two decisions
-before. The gap counter is loaded with the stretch, or with 16 − s for a skip,
-and the next tick number is picked from the count plus 1 or plus 2, both
-registered at row 13. When no lane is held and some lane is ready, the aligner
-goes to idle as after a realign. The joins of the next row 0 are prepared one
-cycle ahead in a register, so the FIFO read address never depends on the
-decision logic.
+registers and the early distances against constants. A late lane whose lateness
+is allowed but whose run-length flag is clear waits, and blocks the skip at
+every surplus, because its own surplus is negative. The bounds use the held
+lanes (in sync, enabled, no lap failure in rows 0 to 14), which come from
+registers and the lane enables, so the read of row 15 and its CRC bit reach
+only the verdicts, the events and the in-sync mask, not the decision. The
+largest accepted lateness and the largest allowed surplus are priority picks
+over eight bits. A skip also needs the surplus count at 2 from the two
+decisions before. The gap counter is loaded with the stretch, or with 16 − s
+for a skip, and the next tick number is picked from the count plus 1 or plus 2,
+both registered at row 13. When no lane is held and some enabled lane is ready,
+the aligner goes to idle as after a realign. The joins of the next row 0 are
+prepared one cycle ahead in a register, so the FIFO read address never depends
+on the decision logic.
 
 Start-up selection
 ~~~~~~~~~~~~~~~~~~

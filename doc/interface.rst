@@ -178,8 +178,8 @@ r_T + 13. A lane whose word 15 of tick T is read with read delay 1 presents
 that word on its pins in cycle t_T. The rules under Moves of the read point
 keep the latest lane in sync at read delay 1, so t_T is the cycle in which that
 lane presents word 15 of tick T. The exceptions are the ticks from a failure
-of the read-point lane up to the skip that follows it, ticks without a lane in
-sync, and lanes with gaps.
+of the read-point lane up to the skip or stretch that follows it, ticks without
+a lane in sync, and lanes with gaps.
 
 Word 0 of the output frame of tick T is on ``tx_data`` in cycle t_T + 22.
 The latency is 22 cycles for every input, skew and seed. The 16 words of a frame
@@ -397,20 +397,20 @@ When at least one lane is held, the decision is made as follows.
    of r_T + 16, and t_{T+1} is t_T + 16 + d. The accepted lanes and the early
    lanes join at that row 0. The frame of T + 1 carries the stretched flag.
 5. When no late lane is accepted, the surplus s is the smallest of n − 1 over
-   the held lanes and of −o_e over the early lanes. The aligner counts the
-   decisions in a row at which s is 1 or more. A decision with a stretch, with
-   s equal to 0 or less, or with no lane held sets the count to 0, and so do a
-   skip and the start of run. When the count reaches 3 at the
-   decision of T, the aligner skips tick T + 1 and the count returns to 0. No
-   rows of T + 1 are read, and no frame is sent for it. Row 0 of T + 2 is read
-   in cycle r_T + 32 − s, and t_{T+2} is t_T + 32 − s, where s is the surplus
-   at the decision of T. The aligner's tick number for T + 2 is that of T
-   plus 2. At that row 0 every lane that stays in sync moves its read
-   position to its newest word 0, as defined below, when that word arrived in
-   one of the cycles r_T + 22 − s to r_T + 30 − s. A lane that stays in sync
-   without such a word leaves sync at that row 0 without a count, and fails
-   T + 2 as a lane out of sync. The early lanes join at that row 0. The frame
-   of T + 2 carries the moved flag.
+   the held lanes, of −o_e over the early lanes and of −o over the late lanes
+   that wait. The aligner counts the decisions in a row at which s is 1 or
+   more. A decision with a stretch, with s equal to 0 or less, or with no lane
+   held sets the count to 0, and so do a skip and the start of run. When the
+   count reaches 3 at the decision of T, the aligner skips tick T + 1 and the
+   count returns to 0. No rows of T + 1 are read, and no frame is sent for it.
+   Row 0 of T + 2 is read in cycle r_T + 32 − s, and t_{T+2} is t_T + 32 − s,
+   where s is the surplus at the decision of T. The aligner's tick number
+   for T + 2 is that of T plus 2. At that row 0 every lane that stays in sync
+   moves its read position to its newest word 0, as defined below, when that word
+   arrived in one of the cycles r_T + 22 − s to r_T + 30 − s. A lane that stays
+   in sync without such a word leaves sync at that row 0 without a count, and
+   fails T + 2 as a lane out of sync. The early lanes join at that row 0. The
+   frame of T + 2 carries the moved flag.
 6. Otherwise the early lanes join at row 0 of T + 1, read in cycle r_T + 16.
 
 When no lane is held and some lane that is enabled in T + 1 is ready, the
@@ -431,17 +431,24 @@ A lane that is late by d and sends without gaps joins with read delay 1 and
 becomes the read-point lane. An early lane joins with read delay 1 − o, plus
 the stretch or less the surplus of that decision. When the read-point lane is
 lost for good in tick T before its word of row 14 while every other lane in
-sync has a read delay of 2 or more, the decision of T + 2 skips tick T + 3 and
-the read point moves back onto the latest lane in sync. The frames of T, T + 1
-and T + 2 are then late against the lanes that delivered them, by the surplus.
-When only its word 15 of T was missing, the lane is still held at the decision
-of T and the skip comes one decision later. A read-point lane that fails in
-tick T alone and returns at its old phase is ready with o equal to 0 at the
-decision of T + 2, which blocks the skip, so it costs no frame. Because a late
-lane needs a run length of 16, a lane that fails and returns every few ticks
-moves the read point later at most once per 17 ticks. The run length counts
-frames while a lane is disabled, so a lane that is enabled again is judged on
-the frames it sent meanwhile.
+sync has a read delay of 2 or more and no late lane waits, the decision of
+T + 2 skips tick T + 3 and the read point moves back onto the latest lane in
+sync. The frames of T, T + 1 and T + 2 are then late against the lanes that
+delivered them, by the surplus. When only its word 15 of T was missing, the lane is still
+held at the decision of T and the skip comes one decision later. A read-point
+lane that fails in tick T alone and returns at its old phase is ready with o
+equal to 0 at the decision of T + 2, which blocks the skip, so it costs no
+frame. Because a late lane needs a run length of 16, a lane that stays enabled
+and fails and returns every few ticks moves the read point later at most once
+per 17 ticks. A lane that returns later than before, such as the read-point
+lane after a gap that its transmitter does not make up, is late and waits. Its
+lateness makes the surplus negative at every decision at which it waits, so no
+skip moves the read point away from it, and it joins by a stretch at the
+decision at which its run length reaches 16. A decision at which such a lane is
+not ready counts as one without it, so when its first two frames after the gap
+both fail, the read point can skip as for a lane lost for good. The run length
+counts frames while a lane is disabled, so a lane that is enabled again is
+judged on the frames it sent meanwhile.
 
 Realign and lane enables
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -966,10 +973,13 @@ selects no stream records nothing and leaves ``BUSY`` set until the next
 
 A ``SPY_CTRL`` write without ``ARM`` changes the register and its read-back but
 not a capture in progress. A write with ``ARM`` while ``BUSY`` is set restarts
-the capture from entry 0. A read of the spy window whose setup cycle has
-``BUSY`` set answers with PSLVERR. A read after ``DONE`` returns the captured
-words. The words recorded for a lane that is disabled or out of sync carry no
-meaning. Entries past the last captured word hold older contents.
+the capture from entry 0. A word presented in the cycle before the access cycle
+of an ``ARM`` is still recorded by the capture that was running, because the
+write takes effect at the end of its access cycle. A read of the spy window
+whose setup cycle has ``BUSY`` set answers with PSLVERR. A read after ``DONE``
+returns the captured words. The words recorded for a lane that is disabled or
+out of sync carry no meaning. Entries past the last captured word hold older
+contents.
 
 Reset
 -----
@@ -1046,6 +1056,9 @@ Each outcome is given with its timing in the section named.
      - Spy buffer
    * - ``ARM`` and a word 0 in its access cycle
      - that word 0 is not recorded
+     - Spy buffer
+   * - ``ARM`` in the cycle after a recorded word
+     - that word is recorded in its entry
      - Spy buffer
    * - APB transfer that spans reset
      - held with ``pready`` low, completes in the second cycle after reset

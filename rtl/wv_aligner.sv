@@ -125,6 +125,7 @@ module wv_aligner
   logic         [   NUM_LANES-1:0]                ready_s2;
   logic         [   NUM_LANES-1:0]                refuse_s2;
   logic         [   NUM_LANES-1:0]                accept_s2;
+  logic         [   NUM_LANES-1:0]                wait_s2;
   logic         [   DISTANCES-1:0][NUM_LANES-1:0] late_blocks_s2;
   logic         [   DISTANCES-1:0][NUM_LANES-1:0] skip_blocks_s2;
   logic         [   DISTANCES-1:0]                late_allowed_s2;
@@ -282,7 +283,8 @@ module wv_aligner
             (early_s2[lane] && (class_s2[lane].distance > GAP_W'(LATE_MAX - distance)));
         assign skip_blocks_s2[distance][lane] =
             (held_s2[lane] && (lane_align_fill_s2[lane] <= FILL_W'(distance))) ||
-            (early_s2[lane] && (class_s2[lane].distance < GAP_W'(distance)));
+            (early_s2[lane] && (class_s2[lane].distance < GAP_W'(distance))) ||
+            wait_s2[lane];
       end else begin : g_unused
         assign late_blocks_s2[distance][lane] = 1'b1;
         assign skip_blocks_s2[distance][lane] = 1'b1;
@@ -295,7 +297,8 @@ module wv_aligner
     assign skip_allowed_s2[distance] = !(|skip_blocks_s2[distance]);
   end
 
-  // refused and accepted lanes, and the largest accepted lateness
+  // refused, accepted and waiting lanes, and the largest accepted lateness
+  // A late lane that waits for its run length has a negative surplus, so it blocks every skip.
   always_comb begin
     accepted_at_s2 = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -304,6 +307,7 @@ module wv_aligner
       refuse_s2[lane] = any_held_s2 && ready_s2[lane] && ctrl_rx_lane_en[lane] &&
           (class_s2[lane].distant || (class_s2[lane].late && !allowed));
       accept_s2[lane] = any_held_s2 && late_s2[lane] && allowed && class_s2[lane].run_full;
+      wait_s2[lane] = late_s2[lane] && allowed && !class_s2[lane].run_full;
       if (accept_s2[lane]) begin
         accepted_at_s2[class_s2[lane].distance[$clog2(DISTANCES)-1:0]] = 1'b1;
       end

@@ -83,6 +83,16 @@ pass and its cover points below are hit.
        ``rx_ready_edge``, ``rx_fill_edge``, ``rx_lone_tick``,
        ``align_late_rejoin``, ``align_several_late``, ``align_exact8``,
        ``align_slip_boundary``, ``align_beyond_window``
+   * - read-point lane delayed between frames
+     - one idle cycle before word 0 of the read-point lane, which stays one
+       cycle later while every other lane has a read delay of 3 or more. The
+       lane waits late by 1 with no skip, every tick is read, and the lane
+       joins by a stretch of 1 when its run length reaches 16
+     - rx ``gap_read_point``
+   * - read-point lane delayed inside a frame
+     - the same idle cycle after word 0, in mid-frame and before word 15,
+       where the lane is still held with a fill of 0
+     - rx ``gap_read_point_inside``
    * - tower solver
      - corners of the input and coefficient ranges, negative solves, clamps,
        saturation, unconfigured towers, showers

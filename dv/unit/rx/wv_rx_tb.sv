@@ -61,9 +61,10 @@ module tb;
   bit realign_request;
   bit trace;
 
-  function automatic void fail(string text);
+  // a summary check reports even after the cycle checks have used up the report limit
+  function automatic void fail(string text, bit summary = 1'b0);
     errors++;
-    if (reported < 60) begin
+    if (reported < 60 || summary) begin
       reported++;
       $error("cycle %0d: %s", cycle, text);
     end
@@ -87,6 +88,9 @@ module tb;
   pulse_t pulses[$];
   expected_event_t pending[$];
 
+  // records and slips seen on the receiver
+  tick_rec_t dut_records[$];
+  int unsigned dut_slips[NUM_LANES];
 
   function automatic string rec_text(tick_rec_t rec);
     return $sformatf(
@@ -171,6 +175,7 @@ module tb;
     end
 
     // tick record
+    if (rx_solver_rec_valid === 1'b1) dut_records.push_back(rx_solver_rec);
     if (rx_solver_rec_valid !== exp_rec_valid) begin
       fail($sformatf(
            "record valid %b, expected %b%s",
@@ -211,7 +216,10 @@ module tb;
       if (rx_ctrl_lane_events[k].crc === 1'b1) pulses.push_back('{k * 4 + EVENT_CRC, cycle});
       if (rx_ctrl_lane_events[k].framing === 1'b1)
         pulses.push_back('{k * 4 + EVENT_FRAMING, cycle});
-      if (rx_ctrl_lane_events[k].slip === 1'b1) pulses.push_back('{k * 4 + EVENT_SLIP, cycle});
+      if (rx_ctrl_lane_events[k].slip === 1'b1) begin
+        pulses.push_back('{k * 4 + EVENT_SLIP, cycle});
+        dut_slips[k]++;
+      end
       if (rx_ctrl_lane_events[k].skew === 1'b1) pulses.push_back('{k * 4 + EVENT_SKEW, cycle});
       if ($isunknown(rx_ctrl_lane_events[k])) fail($sformatf("lane %0d events unknown", k));
     end
@@ -360,6 +368,7 @@ module tb;
     reported = 0;
     records_checked = 0;
     rows_checked = 0;
+    foreach (dut_slips[k]) dut_slips[k] = 0;
     exp_row_valid = 1'b0;
     exp_rec_valid = 1'b0;
     exp_in_sync = '0;

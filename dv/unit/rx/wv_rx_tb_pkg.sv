@@ -320,6 +320,7 @@ package wv_rx_tb_pkg;
     int stretch_sizes[$];
     int move_sizes[$];
     int late_sizes[$];
+    int wait_runs[$];
     bit trace;
 
     function automatic void note(longint now, string text);
@@ -375,6 +376,7 @@ package wv_rx_tb_pkg;
       stretch_sizes.delete();
       move_sizes.delete();
       late_sizes.delete();
+      wait_runs.delete();
     endfunction
 
     function automatic void expect_event(int key, longint earliest, longint deadline,
@@ -678,6 +680,7 @@ package wv_rx_tb_pkg;
       bit early[NUM_LANES];
       bit late[NUM_LANES];
       bit far[NUM_LANES];
+      bit waiting[NUM_LANES];
       bit any_held = 1'b0;
       bit any_ready = 1'b0;
       int stretch = 0;
@@ -691,6 +694,7 @@ package wv_rx_tb_pkg;
         early[k] = 1'b0;
         late[k] = 1'b0;
         far[k] = 1'b0;
+        waiting[k] = 1'b0;
         if (!searching[k] || !en_next[k] || adopted) continue;
         if (!newest_event(k, t_now - 2, item)) continue;
         if (!item.good || item.cycle < t_previous - 1) continue;
@@ -726,6 +730,10 @@ package wv_rx_tb_pkg;
             late_by[k] = offset[k];
             if (offset[k] > stretch) stretch = offset[k];
             note(now, $sformatf("lane %0d late by %0d accepted", k, offset[k]));
+          end else if (late[k]) begin
+            waiting[k] = 1'b1;
+            wait_runs.push_back(run_length_seen[k]);
+            note(now, $sformatf("lane %0d late by %0d waits", k, offset[k]));
           end else if (early[k]) begin
             join_next[k] = 1'b1;
           end
@@ -742,6 +750,7 @@ package wv_rx_tb_pkg;
           for (int k = 0; k < NUM_LANES; k++) begin
             if (held[k] && fill[k] - 1 < surplus) surplus = fill[k] - 1;
             if (ready[k] && early[k] && -offset[k] < surplus) surplus = -offset[k];
+            if (waiting[k] && -offset[k] < surplus) surplus = -offset[k];
           end
           skip_count = surplus >= 1 ? skip_count + 1 : 0;
           if (skip_count >= SKIP_AFTER) begin

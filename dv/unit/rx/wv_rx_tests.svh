@@ -1128,6 +1128,126 @@ task automatic test_realign_gap();
   end
 endtask
 
+// the read-point lane loses one cycle for good, between frames (gap_word 0) or before a word of
+// a frame: it fails that tick, waits late by 1 while its run grows, and a stretch of 1 takes it
+// back, with every tick read
+task automatic gap_on_read_point(int gap_word);
+  int skews[NUM_LANES] = '{2, 5, 2, 1, 3, 2, 0, 0};
+  logic [TICK_W-1:0] first_tick = random_tick();
+  logic [TICK_W-1:0] gap_tick;
+  logic [TICK_W-1:0] pass_tick;
+  frame_mods_t mods = no_mods();
+  int gap_frame;
+  int start;
+  int failures;
+  int slips;
+  int framing;
+  int moves;
+  int stretches;
+  int waits;
+  int lates;
+  int unsigned lane_slips[NUM_LANES];
+  longint limit;
+
+  start_lanes(skews, first_tick);
+  apply_reset($urandom_range(6, 2));
+  wait_run();
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
+
+  // every lane passes
+  start = dut_records.size();
+  failures = model.n_lane_fail;
+  run_ticks(30);
+  if (model.n_lane_fail != failures) fail("model failed a lane before the gap");
+  for (int i = start; i < dut_records.size(); i++)
+    if (dut_records[i].lane_fail != '0)
+      fail($sformatf("lanes %b fail tick %0d before the gap", dut_records[i].lane_fail,
+                     dut_records[i].tick));
+
+  // the frame of the gap tick starts the run even with the gap inside it, because its words stay
+  // in order, so the run reaches 16 at gap tick + 15 and the stretch joins lane 1 at gap tick + 17
+  gap_frame = future_frame();
+  gap_tick = first_tick + TICK_W'(gap_frame);
+  pass_tick = gap_tick + TICK_W'(RUN_FULL + 1);
+  if (gap_word == 0) mods.idle_before = 1;
+  else begin
+    mods.gap_word = gap_word;
+    mods.gap_length = 1;
+  end
+  set_mods(1, gap_frame, mods);
+  $display("gap before word %0d of tick %0d on lane 1, which should pass again from tick %0d",
+           gap_word, gap_tick, pass_tick);
+
+  start = dut_records.size();
+  slips = model.n_slip;
+  framing = model.n_framing;
+  moves = model.n_move;
+  stretches = model.n_stretch;
+  waits = model.wait_runs.size();
+  lates = model.late_sizes.size();
+  lane_slips = dut_slips;
+  limit = cycle + 16 * 60;
+  while (cycle < limit && !(dut_records.size() > start
+                            && signed16(dut_records[$].tick - pass_tick) >= 6))
+    run_ticks(1);
+
+  // one record per tick, lane 1 failing from the gap tick up to the pass tick
+  if (dut_records.size() <= start || signed16(dut_records[start].tick - gap_tick) >= 0
+      || signed16(dut_records[$].tick - gap_tick) < 20)
+    fail($sformatf("no records from before tick %0d to 20 ticks after it", gap_tick), 1'b1);
+  for (int i = start; i < dut_records.size(); i++) begin
+    tick_rec_t record = dut_records[i];
+    bit lane_out = signed16(record.tick - gap_tick) >= 0 && signed16(record.tick - pass_tick) < 0;
+    logic [NUM_LANES-1:0] want_fail = '0;
+    logic [NUM_LANES-1:0] want_out = '0;
+    want_fail[1] = lane_out;
+    want_out[1] = lane_out && record.tick != gap_tick;
+    if (i > start && record.tick != dut_records[i-1].tick + 1'b1)
+      fail($sformatf("record of tick %0d follows tick %0d", record.tick, dut_records[i-1].tick),
+           1'b1);
+    if (record.moved) fail($sformatf("record of tick %0d is moved", record.tick), 1'b1);
+    if (record.stretched != (record.tick == pass_tick))
+      fail($sformatf("record of tick %0d has stretched %b", record.tick, record.stretched), 1'b1);
+    if (record.lane_fail != want_fail || record.out_of_sync != want_out)
+      fail($sformatf("record of tick %0d fails %b, out of sync %b, wanted %b and %b", record.tick,
+                     record.lane_fail, record.out_of_sync, want_fail, want_out), 1'b1);
+  end
+  for (int k = 0; k < NUM_LANES; k++)
+    if (dut_slips[k] - lane_slips[k] != (k == 1 ? 1 : 0))
+      fail($sformatf("lane %0d slipped %0d times", k, dut_slips[k] - lane_slips[k]), 1'b1);
+
+  // the model's view: 15 waits with run lengths 1 to 15, then a stretch of 1
+  if (model.n_slip != slips + 1 || model.n_framing != framing + 1)
+    fail("model did not count one slip and one framing error", 1'b1);
+  if (model.n_move != moves) fail("model skipped a tick", 1'b1);
+  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 1)
+    fail("model did not stretch once by 1", 1'b1);
+  if (model.wait_runs.size() != waits + RUN_FULL - 1)
+    fail($sformatf("model let lane 1 wait %0d times", model.wait_runs.size() - waits), 1'b1);
+  else
+    for (int i = 0; i < RUN_FULL - 1; i++)
+      if (model.wait_runs[waits+i] != i + 1)
+        fail($sformatf("model let lane 1 wait with run length %0d at wait %0d",
+                       model.wait_runs[waits+i], i + 1), 1'b1);
+  if (model.late_sizes.size() != lates + RUN_FULL)
+    fail($sformatf("model judged lane 1 late %0d times", model.late_sizes.size() - lates), 1'b1);
+  for (int i = lates; i < model.late_sizes.size(); i++)
+    if (model.late_sizes[i] != 1)
+      fail($sformatf("model judged lane 1 late by %0d", model.late_sizes[i]), 1'b1);
+  skews[1]++;
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
+endtask
+
+task automatic test_gap_read_point();
+  gap_on_read_point(0);
+endtask
+
+// after word 0, in mid-frame, and before word 15, where the lane is still held with a fill of 0
+task automatic test_gap_read_point_inside();
+  int words[3] = '{1, 8, 15};
+  foreach (words[i]) gap_on_read_point(words[i]);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "static_skew": test_static_skew();
@@ -1167,6 +1287,8 @@ task automatic run_test(string name);
     "skip_zero_index": test_skip_zero_index();
     "join_zero_index": test_join_zero_index();
     "realign_gap": test_realign_gap();
+    "gap_read_point": test_gap_read_point();
+    "gap_read_point_inside": test_gap_read_point_inside();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -975,7 +975,8 @@ A ``SPY_CTRL`` write without ``ARM`` changes the register and its read-back but
 not a capture in progress. A write with ``ARM`` while ``BUSY`` is set restarts
 the capture from entry 0. A word presented in the cycle before the access cycle
 of an ``ARM`` is still recorded by the capture that was running, because the
-write takes effect at the end of its access cycle. A read of the spy window
+write takes effect at the end of its access cycle. A word presented in the
+access cycle itself is recorded by neither capture. A read of the spy window
 whose setup cycle has ``BUSY`` set answers with PSLVERR. A read after ``DONE``
 returns the captured words. The words recorded for a lane that is disabled or
 out of sync carry no meaning. Entries past the last captured word hold older

@@ -93,6 +93,13 @@ pass and its cover points below are hit.
      - the same idle cycle after word 0, in mid-frame and before word 15,
        where the lane is still held with a fill of 0
      - rx ``gap_read_point_inside``
+   * - read-point lane delayed, through the whole block
+     - one idle cycle before word 0 of the read-point lane, which stays one
+       cycle later while every other lane has a read delay of 3 or more.
+       Every tick number has one output frame and none carries the moved
+       flag, the lane counts one ``SLIP`` and one ``FRAMING_ERR``, and it
+       joins by a stretch of 1 when its run length reaches 16
+     - top ``read_point_gap``
    * - tower solver
      - corners of the input and coefficient ranges, negative solves, clamps,
        saturation, unconfigured towers, showers
@@ -146,6 +153,11 @@ pass and its cover points below are hit.
        ``ARM`` next to a word 0 of the stream, eight-frame captures across a
        stretch and a skip of the read point
      - top ``spy``, ``spy_moves``, ``boundaries``
+   * - spy re-arm next to a recorded word
+     - an ``ARM`` one, two or three cycles after the word that the running
+       capture records as entry 71 of eight frames or as entry 31, the last
+       of two frames, on the output lane and on an input lane
+     - top ``spy_rearm``
    * - reset
      - reset in mid-traffic, traffic and an APB access in the first cycle
        after reset, reset at random cycles with a transfer, a pending commit
@@ -353,7 +365,7 @@ Receiver
      - hit for every lane
    * - ``wv_cover_aligner.c_slip``, ``c_early_lane_joins``,
        ``c_late_lane_accepted``, ``c_two_late_lanes_accepted``,
-       ``c_lane_refused``
+       ``c_late_lane_waits``, ``c_lane_refused``
      - the decisions of a tick on its searching and in-sync lanes
      - hit
    * - ``wv_cover_aligner.c_stretch``, ``c_stretch_longest``, ``c_skip``,

@@ -263,6 +263,7 @@ class wv_align;
   int refusals[LANES];
   int slips[LANES];
   int joins[LANES];
+  int waits[LANES];
   int join_delays[$];
 
   localparam int IDLE = 0;
@@ -458,6 +459,7 @@ class wv_align;
       next_moved = 0;
       foreach (lanes[k]) lanes[k].in_sync = 0;
       start_tick(cycle);
+      present_row(cycle);
     end
   endfunction
 
@@ -615,7 +617,20 @@ class wv_align;
 
   function void step_run(longint cycle);
     if (cycle == next_row0) start_tick(cycle);
+    if (cycle >= row0 && cycle <= row0 + 15) present_row(cycle);
     if (cycle == row0 + 15) finish_tick(cycle);
+  endfunction
+
+  // the row read in this cycle, as the spy sources show it in the next; the words of a lane out of
+  // sync or not in place are unknown
+  function void present_row(longint cycle);
+    int row = int'(cycle - row0);
+    for (int k = 0; k < LANES; k++) begin
+      longint seq = lanes[k].position + row;
+      bit known = in_sync_start[k] && lanes[k].in_place(seq, cycle);
+      model.spy.present(k, cycle + 1, known, known ? lanes[k].data_of(seq) : '0,
+                        known ? lanes[k].sideband_of(seq) : '0, row == 0);
+    end
   endfunction
 
   // row 15 is read: checks, verdicts, the slot, then the decision
@@ -794,6 +809,7 @@ class wv_align;
     bit [7:0] early = '0;
     bit [7:0] late = '0;
     bit [7:0] accepted = '0;
+    bit [7:0] waiting = '0;
     int offset[LANES];
     int fill[LANES];
     longint t_before = first_tick_read ? t_now - 16 : t_previous;
@@ -842,9 +858,16 @@ class wv_align;
         end else if (good[k].run >= 16) begin
           accepted[k] = 1;
           if (offset[k] > stretch) stretch = offset[k];
+        end else begin
+          waiting[k] = 1;
+          waits[k]++;
         end
       end
-      for (int k = 0; k < LANES; k++) if (early[k] && -offset[k] < surplus) surplus = -offset[k];
+
+      // early lanes and late lanes that wait bound the surplus
+      for (int k = 0; k < LANES; k++) begin
+        if ((early[k] || waiting[k]) && -offset[k] < surplus) surplus = -offset[k];
+      end
 
       if (accepted != 0) begin
         surplus_count = 0;

@@ -62,7 +62,7 @@ class wv_apb_host;
     result.rdata  = vif.prdata;
     result.slverr = vif.pslverr;
     if (check_responses && !in_reset_window) begin
-      expected_slverr = model.expected_slverr(addr, write);
+      expected_slverr = model.expected_slverr(addr, write, result.setup);
       if (expected_slverr != UNKNOWN) begin
         check(result.slverr == expected_slverr[0], $sformatf(
               "APB %s of %04h: pslverr %0d, expected %0d",
@@ -101,7 +101,7 @@ class wv_apb_host;
         check(result.rdata == '0, $sformatf(
               "APB write of %04h: read data %08h, expected 0", addr, result.rdata));
       end
-      if (!write && model.expected_read(addr, expected_data)) begin
+      if (!write && model.expected_read(addr, expected_data, result.setup)) begin
         check(result.rdata == expected_data, $sformatf(
               "APB read of %04h: %08h, expected %08h", addr, result.rdata, expected_data));
       end

@@ -103,6 +103,7 @@ class wv_env;
 
     // the aligner model runs a cycle behind, so every APB write of a cycle is known to it
     if (vif.rst_n === 1'b1 && cycle - 1 >= reset_release) align.step(cycle - 1);
+    model.spy.advance(cycle - 1);
   endfunction
 
   // asserted for the given number of cycles; traffic stops and the model forgets the frames in flight

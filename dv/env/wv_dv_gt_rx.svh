@@ -7,6 +7,10 @@ class wv_gt_rx;
   longint start;
   int frames;
 
+  // every complete frame with the cycle of its word 0, for tests to look at
+  wv_frame received_frames[$];
+  longint received_starts[$];
+
   function new(virtual wv_dv_if vif, wv_model model);
     this.vif = vif;
     this.model = model;
@@ -24,6 +28,8 @@ class wv_gt_rx;
     end
     if (vif.tx_valid === 1'b1) begin
       bit [3:0] index = vif.tx_data[63:60];
+      model.spy.present(wv_spy::SOURCE_TX, now, !$isunknown({vif.tx_data, vif.tx_sideband}),
+                        vif.tx_data, vif.tx_sideband, word < 0 && index == 0);
       if (word < 0) begin
         if (index != 0) begin
           check(0, $sformatf("tx word with index %0d outside a frame in cycle %0d", index, now));
@@ -51,6 +57,8 @@ class wv_gt_rx;
               frame.crc_field(),
               frame.compute_crc()
               ));
+        received_frames.push_back(frame);
+        received_starts.push_back(start);
         model.frame_received(frame, start);
       end
     end else if (vif.tx_valid !== 1'b0) begin

@@ -26,7 +26,7 @@ class wv_model;
   longint realigns[$];
   longint clears[$];
   longint reset_cycle;
-  bit spy_armed;
+  wv_spy spy;
   wv_slot slots[$];
   wv_slot done[$];
   longint frame_starts[$];
@@ -47,6 +47,7 @@ class wv_model;
     this.spy_enable = spy_enable;
     staging = new();
     staging.forget();
+    spy = new(spy_enable);
     reset(0);
   endfunction
 
@@ -71,7 +72,7 @@ class wv_model;
     lane_enable_changes.push_back(initial_enables);
     realigns.delete();
     clears.delete();
-    spy_armed = 0;
+    spy.reset(cycle);
     staging.forget();
     foreach (slots[i]) slots[i].dropped = 1;
     slots.delete();
@@ -198,7 +199,7 @@ class wv_model;
   endfunction
 
   // expected response and write effects by address
-  function int expected_slverr(bit [15:0] addr, bit write);
+  function int expected_slverr(bit [15:0] addr, bit write, longint setup = UNKNOWN);
     if (addr[1:0] != 0) return 1;
     case (addr)
       'h0000, 'h0004, 'h0008, 'h000C, 'h0010, 'h0020, 'h0024, 'h0028, 'h002C, 'h0030, 'h0040, 'h0044,
@@ -211,8 +212,8 @@ class wv_model;
     if (addr >= 'h1000 && addr < 'h2000) return addr[3:2] == 2'b11 ? 1 : 0;
     if (addr >= 'h2000 && addr < 'h2800) begin
       if (addr[3:2] == 2'b11 || !spy_enable) return 1;
-      if (write || !spy_armed) return 0;
-      return UNKNOWN;
+      if (write) return 0;
+      return spy.window_error(setup);
     end
     return 1;
   endfunction
@@ -226,12 +227,17 @@ class wv_model;
   endfunction
 
   // value a read returns, when the model knows it
-  function bit expected_read(bit [15:0] addr, output bit [31:0] value);
+  function bit expected_read(bit [15:0] addr, output bit [31:0] value,
+                             input longint setup = UNKNOWN);
     wv_thresholds thr = threshold_changes[threshold_changes.size()-1].value;
     int row = addr[7:4];
     int col = addr[11:8];
     value = '0;
-    if (expected_slverr(addr, 0) == 1) return 1;
+
+    // the read data of a spy read answered with PSLVERR is not given
+    if (spy_enable && addr >= 'h2000 && addr < 'h2800 && addr[3:2] != 2'b11)
+      return spy.window_read(addr, setup, value);
+    if (expected_slverr(addr, 0, setup) == 1) return 1;
     case (addr)
       'h0000: value = ID_VALUE;
       'h0004: value = {16'h0000, 8'(LATENCY), 6'b0, spy_enable, eg_enable};
@@ -242,6 +248,7 @@ class wv_model;
       'h0028: value = thr.em_cut;
       'h002C: value = thr.iso;
       'h0030: value = thr.ht;
+      'h0050: return spy.control_at(setup, value);
       default: begin
         if (addr >= 'h1000 && addr < 'h2000) begin
           case (addr[3:2])
@@ -302,7 +309,7 @@ class wv_model;
         endcase
         threshold_changes.push_back(change);
       end
-      'h0050: if (data[8]) spy_armed = 1;
+      'h0050: spy.write(cycle, data);
       default: begin
         if (addr >= 'h1000 && addr < 'h2000) begin
           case (addr[3:2])

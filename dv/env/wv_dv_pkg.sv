@@ -97,6 +97,7 @@ package wv_dv_pkg;
   `include "wv_dv_tick_result.svh"
   `include "wv_dv_header.svh"
   `include "wv_dv_stim.svh"
+  `include "wv_dv_spy.svh"
   `include "wv_dv_model.svh"
   `include "wv_dv_align.svh"
   `include "wv_dv_lane_tx.svh"

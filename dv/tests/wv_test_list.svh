@@ -48,3 +48,5 @@
 `include "wv_test_commit_chain.svh"
 `include "wv_test_rx_words.svh"
 `include "wv_test_rx_lone_tick.svh"
+`include "wv_test_read_point_gap.svh"
+`include "wv_test_spy_rearm.svh"

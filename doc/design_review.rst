@@ -230,6 +230,73 @@ reasons given, and stand in the README's known issues.
      - Every tick whose 16 rows were read is sent in t_T + 22.
      - rx ``realign``, top ``realign``, ``realign_restart``
 
+Read-point lane after a gap
+---------------------------
+
+A case found after the receiver was built showed that a late lane waiting for
+its run length did not bound the skip (RG-1). The changed rules (specification,
+Moves of the read point, rules 3 and 5) were reviewed before their RTL by a
+reviewer who had no part in them and got only the requirements and the
+receiver sections of the specification (RG-2 to RG-5). Two findings were not
+taken, for the reasons given, and stand in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RG-1
+     - The read-point lane at read delay 1 leaves one idle cycle before word 0
+       of tick T and stays one cycle later. It waits as a late lane from T + 1,
+       while the held lanes' surplus of 2 counts three decisions, so T + 3 is
+       skipped although every lane delivered it, and the lane, then late by 3,
+       fails 16 ticks.
+     - serious
+     - The surplus also takes −o of every late lane that waits, so a decision
+       with a waiting lane resets the count. The lane joins by a stretch of 1
+       when its run length reaches 16.
+     - top ``read_point_gap``, rx ``gap_read_point``
+   * - RG-2
+     - In the case of RG-1, a burst also breaks the lane's frames T and T + 1.
+       The lane is not ready at the decisions of T + 1 and T + 2, so they
+       count with surplus and T + 3 is skipped.
+     - serious
+     - None. A lane without a good frame gives no phase to trust, and three
+       decisions without it are the rule that lets the read point leave a lost
+       lane. Keeping a waiting state through failed frames would need a
+       phase check on frames that fail. The specification and the README state
+       the case.
+     - rx ``gap_read_point_errors`` (the model follows the stated rule)
+   * - RG-3
+     - A waiting lane that fails a frame every few ticks never reaches a run
+       length of 16, so the read point stays late against the lanes in sync
+       for as long as that goes on.
+     - minor
+     - None. The frames meet the latency from the waiting lane's words, which
+       arrive last, and a shorter run length would allow more stretches. The
+       README states it.
+     - rx ``gap_flaky`` (the model follows the stated rule)
+   * - RG-4
+     - The timing exceptions and the skip after a lost read-point lane did not
+       allow for a lane that waits.
+     - minor
+     - The exceptions run up to the skip or stretch that follows a failure of
+       the read-point lane, and the skip needs no waiting lane.
+     - rx ``gap_read_point``, ``read_point_dies``,
+       ``gap_lost_read_point``
+   * - RG-5
+     - A waiting lane that software disables and enables again every few ticks
+       gives a skip and a stretch each time, against the limit of one stretch
+       per 17 ticks.
+     - minor
+     - The limit is stated for lanes that stay enabled. The run length counts
+       while a lane is disabled, which the README lists.
+     - rx ``lane_enable``, ``gap_enable_toggle``
+
 Candidate classifier
 --------------------
 

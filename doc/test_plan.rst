@@ -93,6 +93,30 @@ pass and its cover points below are hit.
      - the same idle cycle after word 0, in mid-frame and before word 15,
        where the lane is still held with a fill of 0
      - rx ``gap_read_point_inside``
+   * - read-point lane delayed, with failed frames after the delay
+     - the delay of ``gap_read_point``, and the lane's frames of the delayed
+       tick and the next fail their CRC. The lane is ready at neither of the
+       next two decisions, so the third tick after the delay is skipped, and
+       the lane joins late by 1 plus the surplus by a stretch when its run
+       length reaches 16
+     - rx ``gap_read_point_errors``
+   * - waiting lane that fails now and then
+     - the read-point lane waits late by 1 while the other lanes have read
+       delay 6 and fails a frame every 10 ticks for 60 ticks. No tick is
+       skipped or stretched until its run length reaches 16 after the last
+       failed frame
+     - rx ``gap_flaky``
+   * - read-point lane lost while another lane waits
+     - a lane at read delay 2 waits late by 2 after a gap, and the read-point
+       lane dies for good four ticks later. No tick is skipped, and the
+       waiting lane joins by a stretch of 2 when its run length reaches 16
+     - rx ``gap_lost_read_point``
+   * - waiting lane disabled for a while
+     - the delay of ``gap_read_point``, and the waiting lane is disabled for
+       three ticks. The decisions without it skip a tick, and its run length
+       counts on, so it joins by a stretch in the same tick as without the
+       disable
+     - rx ``gap_enable_toggle``
    * - read-point lane delayed, through the whole block
      - one idle cycle before word 0 of the read-point lane, which stays one
        cycle later while every other lane has a read delay of 3 or more.

@@ -1248,6 +1248,337 @@ task automatic test_gap_read_point_inside();
   foreach (words[i]) gap_on_read_point(words[i]);
 endtask
 
+localparam int NO_TICK = 1 << 20;
+
+// outcome of a case in the receiver's records, worked out from the rules. Lane k fails the ticks
+// origin + fail_from[k] up to origin + pass_from[k] - 1, is in sync at the start of the first of
+// them and slips there once, tick origin + skipped is not read and the tick after it is moved,
+// and tick origin + stretched is the only stretched tick.
+typedef struct {
+  logic [TICK_W-1:0] origin;
+  int fail_from[NUM_LANES];
+  int pass_from[NUM_LANES];
+  int skipped;
+  int stretched;
+  int last;
+} outcome_t;
+
+typedef struct {
+  int records;
+  int unsigned slips[NUM_LANES];
+  int waits;
+  int lates;
+  int moves;
+  int stretches;
+} mark_t;
+
+function automatic outcome_t all_pass(logic [TICK_W-1:0] origin);
+  outcome_t want;
+  want.origin = origin;
+  foreach (want.fail_from[k]) begin
+    want.fail_from[k] = 0;
+    want.pass_from[k] = 0;
+  end
+  want.skipped = NO_TICK;
+  want.stretched = NO_TICK;
+  want.last = 0;
+  return want;
+endfunction
+
+function automatic mark_t mark_now();
+  mark_t mark;
+  mark.records = dut_records.size();
+  mark.slips = dut_slips;
+  mark.waits = model.wait_runs.size();
+  mark.lates = model.late_sizes.size();
+  mark.moves = model.n_move;
+  mark.stretches = model.n_stretch;
+  return mark;
+endfunction
+
+// lanes at the given skews from a random first tick, running with every lane passing
+task automatic start_case(int skews[NUM_LANES], output logic [TICK_W-1:0] first_tick);
+  int latest = 0;
+  int failures;
+  first_tick = random_tick();
+  start_lanes(skews, first_tick);
+  apply_reset($urandom_range(6, 2));
+  wait_run();
+  foreach (skews[k]) if (skews[k] > skews[latest]) latest = k;
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[latest] - skews[k]);
+  failures = model.n_lane_fail;
+  run_ticks(4);
+  if (model.n_lane_fail != failures) fail("model failed a lane before the case");
+endtask
+
+// until the model reads row 0 of the given tick
+task automatic run_to_tick(logic [TICK_W-1:0] tick);
+  longint limit = cycle + FRAME_CYCLES * 40;
+  while (!(model.row >= 0 && model.tick_counted == tick) && cycle < limit) run_to_row0();
+  if (model.row < 0 || model.tick_counted != tick)
+    fail($sformatf("the model never read tick %0d", tick));
+endtask
+
+task automatic run_to_last(outcome_t want, mark_t mark);
+  longint limit = cycle + FRAME_CYCLES * (want.last + 48);
+  while (cycle < limit && !(dut_records.size() > mark.records
+                            && signed16(dut_records[$].tick - want.origin) >= want.last))
+    run_ticks(1);
+endtask
+
+function automatic void check_outcome(outcome_t want, mark_t mark);
+  if (dut_records.size() <= mark.records
+      || signed16(dut_records[mark.records].tick - want.origin) >= 0
+      || signed16(dut_records[$].tick - want.origin) < want.last)
+    fail($sformatf("no records from before tick %0d to tick %0d", want.origin,
+                   want.origin + TICK_W'(want.last)), 1'b1);
+  for (int i = mark.records; i < dut_records.size(); i++) begin
+    tick_rec_t record = dut_records[i];
+    int offset = signed16(record.tick - want.origin);
+    logic [NUM_LANES-1:0] want_fail;
+    logic [NUM_LANES-1:0] want_out;
+    for (int k = 0; k < NUM_LANES; k++) begin
+      want_fail[k] = offset >= want.fail_from[k] && offset < want.pass_from[k];
+      want_out[k]  = offset > want.fail_from[k] && offset < want.pass_from[k];
+    end
+    if (i > mark.records
+        && signed16(record.tick - dut_records[i-1].tick) != (offset == want.skipped + 1 ? 2 : 1))
+      fail($sformatf("record of tick %0d follows tick %0d", record.tick, dut_records[i-1].tick),
+           1'b1);
+    if (offset == want.skipped)
+      fail($sformatf("tick %0d was read, not skipped", record.tick), 1'b1);
+    if (record.moved != (offset == want.skipped + 1))
+      fail($sformatf("record of tick %0d has moved %b", record.tick, record.moved), 1'b1);
+    if (record.stretched != (offset == want.stretched))
+      fail($sformatf("record of tick %0d has stretched %b", record.tick, record.stretched), 1'b1);
+    if (record.lane_fail != want_fail || record.out_of_sync != want_out)
+      fail($sformatf("record of tick %0d fails %b, out of sync %b, wanted %b and %b", record.tick,
+                     record.lane_fail, record.out_of_sync, want_fail, want_out), 1'b1);
+  end
+  for (int k = 0; k < NUM_LANES; k++)
+    if (dut_slips[k] - mark.slips[k] != (want.fail_from[k] < want.pass_from[k] ? 1 : 0))
+      fail($sformatf("lane %0d slipped %0d times", k, dut_slips[k] - mark.slips[k]), 1'b1);
+endfunction
+
+function automatic string ints_text(int values[$], int from);
+  string text = "";
+  for (int i = from; i < values.size(); i++) text = {text, $sformatf(" %0d", values[i])};
+  return text;
+endfunction
+
+// the model's moves of the read point since the mark, and its judgements of the late lane: the
+// run lengths it waited with and the lateness of every decision that judged it
+function automatic void check_model(mark_t mark, int move, int stretch, int runs[$], int lates[$]);
+  if (move == 0 && model.n_move != mark.moves) fail("model skipped a tick", 1'b1);
+  if (move > 0 && (model.n_move != mark.moves + 1 || model.move_sizes[$] != move))
+    fail($sformatf("model did not skip once with surplus %0d", move), 1'b1);
+  if (model.n_stretch != mark.stretches + 1 || model.stretch_sizes[$] != stretch)
+    fail($sformatf("model did not stretch once by %0d", stretch), 1'b1);
+  if (ints_text(model.wait_runs, mark.waits) != ints_text(runs, 0))
+    fail($sformatf("model waited with run lengths%s, wanted%s", ints_text(model.wait_runs,
+                   mark.waits), ints_text(runs, 0)), 1'b1);
+  if (ints_text(model.late_sizes, mark.lates) != ints_text(lates, 0))
+    fail($sformatf("model judged lateness%s, wanted%s", ints_text(model.late_sizes, mark.lates),
+                   ints_text(lates, 0)), 1'b1);
+endfunction
+
+// surplus of the held lanes without the given lane at read delay 1
+function automatic int surplus_without(int lane, int skews[NUM_LANES]);
+  int surplus = MAX_READ_DELAY;
+  for (int k = 0; k < NUM_LANES; k++)
+    if (k != lane && skews[lane] - skews[k] < surplus) surplus = skews[lane] - skews[k];
+  return surplus;
+endfunction
+
+// the case of gap_read_point, and lane 1's frames of the gap tick and the next fail their CRC
+task automatic test_gap_read_point_errors();
+  int skews[NUM_LANES] = '{2, 5, 2, 1, 3, 2, 0, 0};
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int gap_frame;
+  int surplus;
+  int runs[$];
+  int lates[$];
+
+  start_case(skews, first_tick);
+  gap_frame = future_frame();
+  want = all_pass(first_tick + TICK_W'(gap_frame));
+  mods.idle_before = 1;
+  mods.crc_flip = 1'b1;
+  set_mods(1, gap_frame, mods);
+  mods = no_mods();
+  mods.crc_flip = 1'b1;
+  set_mods(1, gap_frame + 1, mods);
+  surplus = surplus_without(1, skews);
+
+  // lane 1 is not ready at the decisions of gap tick + 1 and + 2, so with the gap tick's own
+  // decision three count and + 3 is skipped. Its run restarts with the frame of + 2, which no
+  // decision judges, and reaches 16 with the frame of + 17, so the stretch takes it back at + 19.
+  want.fail_from[1] = 0;
+  want.pass_from[1] = RUN_FULL + 3;
+  want.skipped = SKIP_AFTER;
+  want.stretched = RUN_FULL + 3;
+  want.last = RUN_FULL + 9;
+  for (int run = 2; run < RUN_FULL; run++) runs.push_back(run);
+  repeat (RUN_FULL - 1) lates.push_back(1 + surplus);
+  $display("lane 1 fails from tick %0d, tick %0d is skipped and lane 1 passes again from %0d",
+           want.origin, want.origin + TICK_W'(want.skipped),
+           want.origin + TICK_W'(want.pass_from[1]));
+
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, surplus, 1 + surplus, runs, lates);
+  skews[1]++;
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
+endtask
+
+// the read-point lane waits late by 1 after a gap and fails a frame every 10 ticks for 60 ticks
+task automatic test_gap_flaky();
+  int skews[NUM_LANES] = '{0, 5, 0, 0, 0, 0, 0, 0};
+  int period = 10;
+  int errors = 6;
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int gap_frame;
+  int accepted = -1;
+  int run = 0;
+  int runs[$];
+  int lates[$];
+
+  start_case(skews, first_tick);
+  gap_frame = future_frame();
+  want = all_pass(first_tick + TICK_W'(gap_frame));
+  mods.idle_before = 1;
+  set_mods(1, gap_frame, mods);
+  mods = no_mods();
+  mods.crc_flip = 1'b1;
+  for (int i = 1; i <= errors; i++) set_mods(1, gap_frame + period * i, mods);
+
+  // frame j after the gap is judged at the decision of gap tick + j + 1 when it is good, and
+  // the decision after a failed frame counts one without lane 1, which the next wait clears
+  for (int j = 0; accepted < 0; j++) begin
+    run = j > 0 && j % period == 0 && j <= period * errors ? 0 : run + 1;
+    if (run > 0) lates.push_back(1);
+    if (run == RUN_FULL) accepted = j;
+    else if (run > 0) runs.push_back(run);
+  end
+  want.fail_from[1] = 0;
+  want.pass_from[1] = accepted + 2;
+  want.stretched = accepted + 2;
+  want.last = accepted + 8;
+  $display("lane 1 fails from tick %0d and passes again from %0d", want.origin,
+           want.origin + TICK_W'(want.pass_from[1]));
+
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, 0, 1, runs, lates);
+  skews[1]++;
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
+endtask
+
+// lane 2 waits late after a gap, and the read-point lane dies for good 4 ticks later
+task automatic test_gap_lost_read_point();
+  int skews[NUM_LANES] = '{2, 6, 5, 1, 3, 2, 1, 3};
+  int gap = 3;
+  int dies = 4;
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int gap_frame;
+  int late;
+  int runs[$];
+  int lates[$];
+
+  start_case(skews, first_tick);
+  gap_frame = future_frame();
+  want = all_pass(first_tick + TICK_W'(gap_frame));
+  late_frame(2, gap_frame, gap);
+  mods.drop_from = 0;
+  for (int frame = gap_frame + dies; frame < gap_frame + dies + 64; frame++)
+    set_mods(1, frame, mods);
+  late = gap - (skews[1] - skews[2]);
+
+  // lane 2 waits late from the decision of gap tick + 1 on, which keeps the surplus below 1 once
+  // lane 1 is lost, and the frame of + 15 completes its run
+  want.fail_from[2] = 0;
+  want.pass_from[2] = RUN_FULL + 1;
+  want.fail_from[1] = dies;
+  want.pass_from[1] = NO_TICK;
+  want.stretched = RUN_FULL + 1;
+  want.last = RUN_FULL + 7;
+  for (int run = 1; run < RUN_FULL; run++) runs.push_back(run);
+  repeat (RUN_FULL) lates.push_back(late);
+  $display("lane 2 fails from tick %0d and passes again from %0d, lane 1 fails from %0d",
+           want.origin, want.origin + TICK_W'(want.pass_from[2]), want.origin + TICK_W'(dies));
+
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, 0, late, runs, lates);
+  skews[2] += gap;
+  for (int k = 0; k < NUM_LANES; k++) if (k != 1) expect_delay(k, 1 + skews[2] - skews[k]);
+  expect_out(1);
+endtask
+
+// the case of gap_read_point, and lane 1 is disabled for three ticks while it waits
+task automatic test_gap_enable_toggle();
+  int skews[NUM_LANES] = '{2, 5, 2, 1, 3, 2, 0, 0};
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int gap_frame;
+  int surplus;
+  int runs[$];
+  int lates[$];
+
+  start_case(skews, first_tick);
+  gap_frame = future_frame();
+  want = all_pass(first_tick + TICK_W'(gap_frame));
+  mods.idle_before = 1;
+  set_mods(1, gap_frame, mods);
+  surplus = surplus_without(1, skews);
+
+  // lane 1 waits at the decision of gap tick + 1 and is disabled in + 3, + 4 and + 6. The
+  // decisions of + 2 to + 4 do not judge it, so they count and + 5 is skipped. From the decision
+  // of + 7 it waits late by 1 plus the surplus, on a run that kept counting while it was
+  // disabled and reaches 16 with the frame of + 15.
+  want.fail_from[1] = 0;
+  want.pass_from[1] = RUN_FULL + 1;
+  want.skipped = 2 + SKIP_AFTER;
+  want.stretched = RUN_FULL + 1;
+  want.last = RUN_FULL + 7;
+  runs.push_back(1);
+  lates.push_back(1);
+  for (int run = 7; run <= RUN_FULL; run++) begin
+    if (run < RUN_FULL) runs.push_back(run);
+    lates.push_back(1 + surplus);
+  end
+  $display("lane 1 fails from tick %0d, tick %0d is skipped and lane 1 passes again from %0d",
+           want.origin, want.origin + TICK_W'(want.skipped),
+           want.origin + TICK_W'(want.pass_from[1]));
+
+  mark = mark_now();
+  run_to_tick(want.origin + TICK_W'(2));
+  to_mid_tick();
+  ctrl_rx_lane_en[1] = 1'b0;
+  run_ticks(3);
+  to_mid_tick();
+  ctrl_rx_lane_en[1] = 1'b1;
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, surplus, 1 + surplus, runs, lates);
+  skews[1]++;
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "static_skew": test_static_skew();
@@ -1289,6 +1620,10 @@ task automatic run_test(string name);
     "realign_gap": test_realign_gap();
     "gap_read_point": test_gap_read_point();
     "gap_read_point_inside": test_gap_read_point_inside();
+    "gap_read_point_errors": test_gap_read_point_errors();
+    "gap_flaky": test_gap_flaky();
+    "gap_lost_read_point": test_gap_lost_read_point();
+    "gap_enable_toggle": test_gap_enable_toggle();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

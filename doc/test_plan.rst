@@ -235,10 +235,10 @@ and ``wv_bdt_top.sv`` have no points, because they hold declarations,
 functions that are inlined into their callers, instances and continuous
 assignments only.
 
-The figures below were measured by ``make coverage`` on the 255 Verilator runs
-of ``dv/tests.list``, all of which passed. Of these, 186 are runs of the four
+The figures below were measured by ``make coverage`` on the 265 Verilator runs
+of ``dv/tests.list``, all of which passed. Of these, 196 are runs of the four
 benches of the trigger processor in both builds, 4 of the chained bench, 31 of
-the classifier's benches and 35 of the correlator's. The table below holds the
+the classifier's benches and 34 of the correlator's. The table below holds the
 trigger processor's files, and the classifier's and the correlator's files are
 given under Classifier coverage and Correlator coverage.
 
@@ -254,7 +254,7 @@ given under Classifier coverage and Correlator coverage.
      - 26 of 26 (100.0 %)
      - meets the bar
    * - ``wv_aligner.sv``
-     - 197 of 197 (100.0 %)
+     - 198 of 198 (100.0 %)
      - 58 of 58 (100.0 %)
      - meets the bar
    * - ``wv_cand_builder.sv``
@@ -342,7 +342,7 @@ given under Classifier coverage and Correlator coverage.
      - 12 of 12 (100.0 %)
      - meets the bar
    * - all files of ``rtl/wv_default.f``
-     - 1,358 of 1,359 (99.9 %)
+     - 1,359 of 1,360 (99.9 %)
      - 362 of 362 (100.0 %)
      - meets the bar
 

@@ -136,11 +136,7 @@ selection and the aligner. A word out of order, or a complete frame that is not
 good, raises a break event.
 
 One cycle after a good-frame event the lane unit holds the tick number of that
-frame and restarts the age of the newest good frame, which counts up to 63. The
-run length (0 to 16) counts on when the new frame ends exactly 16 cycles after
-the previous good one (age 15 at the event) and its tick number is one higher.
-That tick compare is registered one cycle ahead, from the tick number held
-since word 3. A break clears the run length.
+frame and restarts the age of the newest good frame, which counts up to 63.
 
 The word-0 tracker keeps the FIFO position and the age of the newest word 0
 that arrived in order. A flag set by a word 15 or a break, and cleared by any
@@ -218,19 +214,17 @@ While row 14 is read, the aligner classifies every lane from registers. The age
 of the newest good frame gives the cycles from its word 15 to the decision (age
 + 2), and three 16-bit compares of its tick number with the aligner's number,
 less 0, 1 and 2, give the tick difference. The class record holds early, late
-or out of range, the distance (the lateness, or −o for an early lane) and the
-run-length flag. A lane is ready when it searches, its fresh flag is set and
-the tick did not adopt a number.
+or out of range and the distance (the lateness, or −o for an early lane). A
+lane is ready when it searches, its fresh flag is set and the tick did not
+adopt a number.
 
 The decision is made while row 15 is read. The bounds of a stretch by each
 lateness 1 to 8 and of a skip by each surplus 1 to 8 are compares of the fill
-registers and the early distances against constants. A late lane whose lateness
-is allowed but whose run-length flag is clear waits, and blocks the skip at
-every surplus, because its own surplus is negative. The bounds use the held
-lanes (in sync, enabled, no lap failure in rows 0 to 14), which come from
-registers and the lane enables, so the read of row 15 and its CRC bit reach
-only the verdicts, the events and the in-sync mask, not the decision. The
-largest accepted lateness and the largest allowed surplus are priority picks
+registers and the early distances against constants. Every late lane whose
+lateness is allowed is accepted. The bounds use the held lanes (in sync,
+enabled, no lap failure in rows 0 to 14), which come from registers and the
+lane enables, so the read of row 15 and its CRC bit reach only the verdicts,
+the events and the in-sync mask, not the decision. The largest accepted lateness and the largest allowed surplus are priority picks
 over eight bits. A skip also needs the surplus count at 2 from the two
 decisions before. The gap counter is loaded with the stretch, or with 16 − s
 for a skip, and the next tick number is picked from the count plus 1 or plus 2,
@@ -954,9 +948,9 @@ one RAM macro. Data storage is not reset, and the reset column names what is.
      - 384
      - no
    * - link receiver
-     - newest good frame age, run length, break and tick-compare flags, 8 × 13
-     - 104
-     - all but the compare flag
+     - newest good frame age and break flag, 8 × 7
+     - 56
+     - yes
    * - link receiver
      - output register, 8 × 68 with row and valid
      - about 550
@@ -967,7 +961,7 @@ one RAM macro. Data storage is not reset, and the reset column names what is.
      - lock bits only
    * - link receiver
      - pointers, ages, aligner, lane classes and vote state
-     - about 580
+     - about 570
      - control state
    * - tower solver
      - staging copy, 256 × 68

@@ -178,8 +178,8 @@ r_T + 13. A lane whose word 15 of tick T is read with read delay 1 presents
 that word on its pins in cycle t_T. The rules under Moves of the read point
 keep the latest lane in sync at read delay 1, so t_T is the cycle in which that
 lane presents word 15 of tick T. The exceptions are the ticks from a failure
-of the read-point lane up to the skip or stretch that follows it, ticks without
-a lane in sync, and lanes with gaps.
+of the read-point lane up to the move of the read point or the return of the
+lane that follows it, ticks without a lane in sync, and lanes with gaps.
 
 Word 0 of the output frame of tick T is on ``tx_data`` in cycle t_T + 22.
 The latency is 22 cycles for every input, skew and seed. The 16 words of a frame
@@ -347,11 +347,6 @@ reset. Any other word is a break. A word 15 that completes a frame in order is
 also a break when the frame is not good, that is when its CRC or its lane ID is
 wrong. A word 0 that is a break starts a new frame.
 
-The run length of a lane counts its good frames in a row. A good frame whose
-word 15 arrives exactly 16 cycles after word 15 of the lane's previous good
-frame, and whose tick number is one higher modulo 2^16, adds one, up to 16. Any
-other good frame sets the run length to 1, and a break sets it to 0.
-
 The decision of tick T is made in cycle t_T + 2, in which row 15 of T is read.
 Let t' be t of the previous tick read, or t_T − 16 for the first tick after
 start-up. At the decision of T a searching lane is ready when its newest good
@@ -389,25 +384,22 @@ When at least one lane is held, the decision is made as follows.
 2. Every out-of-range lane, and every late lane whose lateness is not allowed,
    is refused. ``SKEW_ERR`` of the lane counts one, and the lane stays out of
    sync.
-3. A late lane whose lateness is allowed is accepted when the run length of
-   the frame that made it ready is 16. Otherwise the lane waits. It stays out
-   of sync and is judged again at the next decision, without a count.
+3. Every late lane whose lateness is allowed is accepted.
 4. When a late lane is accepted, the read point is stretched by the largest
    accepted lateness d. Row 0 of T + 1 is read in cycle r_T + 16 + d instead
    of r_T + 16, and t_{T+1} is t_T + 16 + d. The accepted lanes and the early
    lanes join at that row 0. The frame of T + 1 carries the stretched flag.
 5. When no late lane is accepted, the surplus s is the smallest of n − 1 over
-   the held lanes, of −o_e over the early lanes and of −o over the late lanes
-   that wait. The aligner counts the decisions in a row at which s is 1 or
-   more. A decision with a stretch, with s equal to 0 or less, or with no lane
-   held sets the count to 0, and so do a skip and the start of run. When the
-   count reaches 3 at the decision of T, the aligner skips tick T + 1 and the
-   count returns to 0. No rows of T + 1 are read, and no frame is sent for it.
-   Row 0 of T + 2 is read in cycle r_T + 32 − s, and t_{T+2} is t_T + 32 − s,
-   where s is the surplus at the decision of T. The aligner's tick number
-   for T + 2 is that of T plus 2. At that row 0 every lane that stays in sync
-   moves its read position to its newest word 0, as defined below, when that word
-   arrived in one of the cycles r_T + 22 − s to r_T + 30 − s. A lane that stays
+   the held lanes and of −o_e over the early lanes. The aligner counts the
+   decisions in a row at which s is 1 or more. A decision with a stretch, with
+   s equal to 0 or less, or with no lane held sets the count to 0, and so do a
+   skip and the start of run. When the count reaches 3 at the decision of T,
+   the aligner skips tick T + 1 and the count returns to 0. No rows of T + 1
+   are read, and no frame is sent for it. Row 0 of T + 2 is read in cycle
+   r_T + 32 − s, and t_{T+2} is t_T + 32 − s, where s is the surplus at the
+   decision of T. The aligner's tick number for T + 2 is that of T plus 2. At
+   that row 0 every lane that stays in sync moves its read position to its
+   newest word 0, as defined below, when that word arrived in one of the cycles r_T + 22 − s to r_T + 30 − s. A lane that stays
    in sync without such a word leaves sync at that row 0 without a count, and
    fails T + 2 as a lane out of sync. The early lanes join at that row 0. The
    frame of T + 2 carries the moved flag.
@@ -429,26 +421,36 @@ the run with tick T, no decision is made for T.
 
 A lane that is late by d and sends without gaps joins with read delay 1 and
 becomes the read-point lane. An early lane joins with read delay 1 − o, plus
-the stretch or less the surplus of that decision. When the read-point lane is
-lost for good in tick T before its word of row 14 while every other lane in
-sync has a read delay of 2 or more and no late lane waits, the decision of
-T + 2 skips tick T + 3 and the read point moves back onto the latest lane in
-sync. The frames of T, T + 1 and T + 2 are then late against the lanes that
-delivered them, by the surplus. When only its word 15 of T was missing, the lane is still
-held at the decision of T and the skip comes one decision later. A read-point
-lane that fails in tick T alone and returns at its old phase is ready with o
-equal to 0 at the decision of T + 2, which blocks the skip, so it costs no
-frame. Because a late lane needs a run length of 16, a lane that stays enabled
-and fails and returns every few ticks moves the read point later at most once
-per 17 ticks. A lane that returns later than before, such as the read-point
-lane after a gap that its transmitter does not make up, is late and waits. Its
-lateness makes the surplus negative at every decision at which it waits, so no
-skip moves the read point away from it, and it joins by a stretch at the
-decision at which its run length reaches 16. A decision at which such a lane is
-not ready counts as one without it, so when its first two frames after the gap
-both fail, the read point can skip as for a lane lost for good. The run length
-counts frames while a lane is disabled, so a lane that is enabled again is
-judged on the frames it sent meanwhile.
+the stretch or less the surplus of that decision.
+
+When the read-point lane is lost for good in tick T before its word of row 14
+while every other lane in sync has a read delay of 2 or more, and no searching
+lane joins at the decisions of T to T + 2, the decision of T + 2 skips tick
+T + 3 and the read point moves back onto the latest lane in sync. The frames of
+T, T + 1 and T + 2 are then late against the lanes that delivered them, by the
+surplus. When only its word 15 of T was missing, the
+lane is still held at the decision of T and the skip comes one decision later.
+A read-point lane that fails in tick T alone and returns at its old phase is
+ready with o equal to 0 at the decision of T + 2, which blocks the skip, so it
+costs no frame.
+
+A lane that returns later than before, such as the read-point lane after a gap
+that its transmitter cannot make up, is late. When the gap delays its words of
+tick T past their read, its frame of T makes it ready at the decision of T + 1,
+and it joins by a stretch at row 0 of T + 2. It fails T and T + 1, and when it
+was the read-point lane the frames of T and T + 1 are late against the lanes
+that delivered them, by the smallest read delay of the other lanes in sync less
+one. When its frame of T fails, it is ready one decision later with its frame
+of T + 1. A frame of T + 1 that fails only at its word 15 (its CRC or lane ID)
+delays nothing, because the break comes after the decision of T + 1. When the
+read-point lane is ready at neither the decision of T + 1 nor that of T + 2,
+for example when its frames of T and T + 1 both fail, or when its frame of T + 1
+breaks the word order before cycle t_{T+1} − 2, and every other lane in sync
+has a read delay of 2 or more, the decisions of T, T + 1 and T + 2 count as
+three with surplus. Tick T + 3 is then skipped as for a lane lost for good, and
+the lane joins by a stretch at the next decision at which it is ready. A lane
+that has joined again fails only the ticks whose frames fail, as for any lane
+in sync.
 
 Realign and lane enables
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -16,7 +16,6 @@ module wv_aligner
     input logic [NUM_LANES-1:0][TICK_W-1:0] lane_align_head_tick_s2,
     input logic [NUM_LANES-1:0][TICK_W-1:0] lane_align_end_tick_s2,
     input logic [NUM_LANES-1:0][ END_W-1:0] lane_align_end_age_s2,
-    input logic [NUM_LANES-1:0]             lane_align_run_full_s2,
     input logic [NUM_LANES-1:0]             lane_align_zero_s1,
     input logic [NUM_LANES-1:0][ AGE_W-1:0] lane_align_zero_age_s2,
     input logic [NUM_LANES-1:0][FILL_W-1:0] lane_align_fill_s2,
@@ -58,7 +57,6 @@ module wv_aligner
     logic early;
     logic late;
     logic distant;
-    logic run_full;
     logic [GAP_W-1:0] distance;
   } lane_class_t;
 
@@ -125,7 +123,6 @@ module wv_aligner
   logic         [   NUM_LANES-1:0]                ready_s2;
   logic         [   NUM_LANES-1:0]                refuse_s2;
   logic         [   NUM_LANES-1:0]                accept_s2;
-  logic         [   NUM_LANES-1:0]                wait_s2;
   logic         [   DISTANCES-1:0][NUM_LANES-1:0] late_blocks_s2;
   logic         [   DISTANCES-1:0][NUM_LANES-1:0] skip_blocks_s2;
   logic         [   DISTANCES-1:0]                late_allowed_s2;
@@ -241,7 +238,6 @@ module wv_aligner
       class_next_s2[lane].early = known && (offset >= -offset_t'(LATE_MAX)) && (offset <= 0);
       class_next_s2[lane].late = known && (offset >= 1) && (offset <= offset_t'(LATE_MAX));
       class_next_s2[lane].distant = !class_next_s2[lane].early && !class_next_s2[lane].late;
-      class_next_s2[lane].run_full = lane_align_run_full_s2[lane];
       class_next_s2[lane].distance = class_next_s2[lane].late ? GAP_W'(offset) : GAP_W'(-offset);
     end
 
@@ -283,8 +279,7 @@ module wv_aligner
             (early_s2[lane] && (class_s2[lane].distance > GAP_W'(LATE_MAX - distance)));
         assign skip_blocks_s2[distance][lane] =
             (held_s2[lane] && (lane_align_fill_s2[lane] <= FILL_W'(distance))) ||
-            (early_s2[lane] && (class_s2[lane].distance < GAP_W'(distance))) ||
-            wait_s2[lane];
+            (early_s2[lane] && (class_s2[lane].distance < GAP_W'(distance)));
       end else begin : g_unused
         assign late_blocks_s2[distance][lane] = 1'b1;
         assign skip_blocks_s2[distance][lane] = 1'b1;
@@ -297,8 +292,7 @@ module wv_aligner
     assign skip_allowed_s2[distance] = !(|skip_blocks_s2[distance]);
   end
 
-  // refused, accepted and waiting lanes, and the largest accepted lateness
-  // A late lane that waits for its run length has a negative surplus, so it blocks every skip.
+  // refused and accepted lanes, and the largest accepted lateness
   always_comb begin
     accepted_at_s2 = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -306,8 +300,7 @@ module wv_aligner
       allowed = late_allowed_s2[class_s2[lane].distance[$clog2(DISTANCES)-1:0]];
       refuse_s2[lane] = any_held_s2 && ready_s2[lane] && ctrl_rx_lane_en[lane] &&
           (class_s2[lane].distant || (class_s2[lane].late && !allowed));
-      accept_s2[lane] = any_held_s2 && late_s2[lane] && allowed && class_s2[lane].run_full;
-      wait_s2[lane] = late_s2[lane] && allowed && !class_s2[lane].run_full;
+      accept_s2[lane] = any_held_s2 && late_s2[lane] && allowed;
       if (accept_s2[lane]) begin
         accepted_at_s2[class_s2[lane].distance[$clog2(DISTANCES)-1:0]] = 1'b1;
       end

@@ -14,11 +14,11 @@ module wv_cover_aligner
     input logic [NUM_LANES-1:0]             slip_s2,
     input logic [NUM_LANES-1:0]             early_s2,
     input logic [NUM_LANES-1:0]             accept_s2,
-    input logic [NUM_LANES-1:0]             wait_s2,
     input logic [NUM_LANES-1:0]             refuse_s2,
     input logic [NUM_LANES-1:0][FILL_W-1:0] lane_align_fill_s2,
     input logic [    GAP_W-1:0]             stretch_s2,
     input logic                             skip_s2,
+    input logic                             skip_counting_s2,
     input logic                             restart_s2,
     input logic                             vote_adopt_s2
 );
@@ -55,8 +55,9 @@ module wv_cover_aligner
   c_two_late_lanes_accepted :
   cover property (@(posedge clk) disable iff (!rst_n) last_row_s2 && $countones(accept_s2) >= 2);
 
-  c_late_lane_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) last_row_s2 && |wait_s2);
+  c_late_lane_ends_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_row_s2 && |accept_s2 && skip_counting_s2);
 
   c_lane_refused :
   cover property (@(posedge clk) disable iff (!rst_n) last_row_s2 && |refuse_s2);
@@ -96,11 +97,11 @@ bind wv_aligner wv_cover_aligner #(
     .slip_s2           (slip_s2),
     .early_s2          (early_s2),
     .accept_s2         (accept_s2),
-    .wait_s2           (wait_s2),
     .refuse_s2         (refuse_s2),
     .lane_align_fill_s2(lane_align_fill_s2),
     .stretch_s2        (stretch_s2),
     .skip_s2           (skip_s2),
+    .skip_counting_s2  (skip_count_s2 != '0),
     .restart_s2        (restart_s2),
     .vote_adopt_s2     (vote_adopt_s2)
 );

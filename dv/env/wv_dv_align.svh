@@ -16,10 +16,6 @@ class wv_align_lane;
   bit in_frame;
   int last_index;
   longint frame_first;
-  int run_length;
-  bit have_good;
-  longint last_good_e;
-  bit [15:0] last_good_tick;
   wv_good_frame_t good_frames[$];
   longint breaks[$];
 
@@ -47,8 +43,6 @@ class wv_align_lane;
     in_frame = 0;
     last_index = 0;
     frame_first = 0;
-    run_length = 0;
-    have_good = 0;
     in_sync = 0;
     position = 0;
   endfunction
@@ -122,7 +116,6 @@ class wv_align_lane;
   endfunction
 
   function void add_break(longint cycle);
-    run_length = 0;
     breaks.push_back(cycle);
     if (breaks.size() > 16) void'(breaks.pop_front());
   endfunction
@@ -169,15 +162,8 @@ class wv_align_lane;
       in_frame = 0;
       if (frame.crc_ok() && frame.lane_id() == 4'(lane)) begin
         wv_good_frame_t good;
-        if (have_good && cycle - last_good_e == WORDS && frame.tick() == last_good_tick + 16'd1)
-          run_length = run_length < 16 ? run_length + 1 : 16;
-        else run_length = 1;
-        have_good = 1;
-        last_good_e = cycle;
-        last_good_tick = frame.tick();
         good.e = cycle;
         good.tick = frame.tick();
-        good.run = run_length;
         good_frames.push_back(good);
         if (good_frames.size() > 8) void'(good_frames.pop_front());
       end else broken = 1;
@@ -263,7 +249,6 @@ class wv_align;
   int refusals[LANES];
   int slips[LANES];
   int joins[LANES];
-  int waits[LANES];
   int join_delays[$];
 
   localparam int IDLE = 0;
@@ -809,7 +794,6 @@ class wv_align;
     bit [7:0] early = '0;
     bit [7:0] late = '0;
     bit [7:0] accepted = '0;
-    bit [7:0] waiting = '0;
     int offset[LANES];
     int fill[LANES];
     longint t_before = first_tick_read ? t_now - 16 : t_previous;
@@ -855,19 +839,14 @@ class wv_align;
           refusals[k]++;
           note($sformatf(
                "aligner model: lane %0d refused at tick %0d, offset %0d", k, tick, offset[k]));
-        end else if (good[k].run >= 16) begin
+        end else begin
           accepted[k] = 1;
           if (offset[k] > stretch) stretch = offset[k];
-        end else begin
-          waiting[k] = 1;
-          waits[k]++;
         end
       end
 
-      // early lanes and late lanes that wait bound the surplus
-      for (int k = 0; k < LANES; k++) begin
-        if ((early[k] || waiting[k]) && -offset[k] < surplus) surplus = -offset[k];
-      end
+      // early lanes bound the surplus
+      for (int k = 0; k < LANES; k++) if (early[k] && -offset[k] < surplus) surplus = -offset[k];
 
       if (accepted != 0) begin
         surplus_count = 0;

@@ -223,6 +223,31 @@ class wv_env;
     while (!slot.received && !slot.dropped && vif.cycle < limit) @(negedge vif.clk);
   endtask
 
+  // the slot of a tick read since the last reset, or null
+  function wv_slot slot_of_tick(bit [15:0] tick);
+    for (int i = model.done.size() - 1; i >= 0; i--) begin
+      wv_slot slot = model.done[i];
+      if (slot.t_cycle < reset_release) break;
+      if (slot.finished && slot.tick == tick) return slot;
+    end
+    return null;
+  endfunction
+
+  // cycles from the last word 15 of the lanes that delivered a tick, all but those left out,
+  // to the given cycle, or UNKNOWN when the model has not read the tick, no lane delivered it or a
+  // lane that delivered had no word 15 in place
+  function longint latency_from_words(bit [15:0] tick, longint cycle, bit [7:0] left_out);
+    wv_slot slot = slot_of_tick(tick);
+    longint last = -1;
+    if (slot == null) return UNKNOWN;
+    for (int k = 0; k < LANES; k++) begin
+      if (left_out[k]) continue;
+      if (slot.word15[k] < 0) return UNKNOWN;
+      if (slot.word15[k] > last) last = slot.word15[k];
+    end
+    return last < 0 ? UNKNOWN : cycle - last;
+  endfunction
+
   // registers by name, addresses from the C header
   function bit [15:0] address(string name, int first = -1, int second = -1);
     return header.address(name, first, second);

@@ -66,6 +66,20 @@ package wv_dv_pkg;
     bit moved;
   } wv_frame_info_t;
 
+  // what a test expects of the frame of one tick: its masks and flags, the cycles from the frame
+  // sent before it, and the cycles from the last word 15 of the lanes that delivered the tick
+  // (used), which takes a lane whose frame arrived in time but fails its CRC
+  typedef struct {
+    bit [15:0] tick;
+    bit [7:0] lane_fail;
+    bit [7:0] out_of_sync;
+    bit [7:0] used;
+    bit stretched;
+    bit moved;
+    int period;
+    int delivered;
+  } wv_tick_expect_t;
+
   // one input lane: a schedule of words, one per cycle, each tagged with its stimulus
   typedef struct {
     longint cycle;
@@ -74,11 +88,10 @@ package wv_dv_pkg;
     int tag;
   } wv_lane_word_t;
 
-  // a good frame seen on the write side: word 15 cycle, tick number, run length
+  // a good frame seen on the write side: cycle of word 15 and tick number
   typedef struct {
     longint e;
     bit [15:0] tick;
-    int run;
   } wv_good_frame_t;
 
   typedef struct {

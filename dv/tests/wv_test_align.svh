@@ -1,5 +1,14 @@
 virtual class wv_align_test extends wv_test;
   wv_coef_set set;
+  int run_frames;
+
+  // summary field of jet word 3, and the output flags
+  localparam int LANE_FAIL_LOW = 32;
+  localparam int OUT_OF_SYNC_LOW = 40;
+  localparam int SUMMARY_STRETCHED = 58;
+  localparam int SUMMARY_MOVED = 59;
+  localparam int FLAG_STRETCHED = 2;
+  localparam int FLAG_MOVED = 4;
 
   function new(string name);
     super.new(name);
@@ -18,6 +27,7 @@ virtual class wv_align_test extends wv_test;
     env.configure(set);
     env.fill = env.FILL_SPARSE;
     clear_statistics();
+    run_frames = env.gt.received_frames.size();
   endtask
 
   function void clear_statistics();
@@ -34,7 +44,6 @@ virtual class wv_align_test extends wv_test;
       align.refusals[k] = 0;
       align.slips[k] = 0;
       align.joins[k] = 0;
-      align.waits[k] = 0;
     end
   endfunction
 
@@ -98,6 +107,92 @@ virtual class wv_align_test extends wv_test;
 
   function bit lane_at(int lane, int delay);
     return env.align.in_sync(lane) && env.align.read_delay(lane) == delay;
+  endfunction
+
+  // CRC_ERR, FRAMING_ERR, SLIP and SKEW_ERR of a lane
+  task check_lane_counters(int lane, int crc, int framing, int slip, int skew, string when);
+    string names[4] = '{"CRC_ERR", "FRAMING_ERR", "SLIP", "SKEW_ERR"};
+    int expected[4];
+    bit [31:0] value;
+    expected = '{crc, framing, slip, skew};
+    foreach (names[i]) begin
+      env.read_reg(names[i], value, lane);
+      check(value == expected[i], $sformatf(
+            "%s[%0d] %0d %s, expected %0d", names[i], lane, value, when, expected[i]));
+    end
+  endtask
+
+  // latency from the words used when the read-point lane sits at the given skew and every lane
+  // at static skew: word 0 of the frame leaves 22 cycles after the read-point lane presents word
+  // 15, which is later than the latest lane that delivered by the difference of their skews
+  function int latency_from_skews(int read_point_skew, int skews[LANES], bit [7:0] left_out);
+    int latest = -1;
+    foreach (skews[k]) if (!left_out[k] && skews[k] > latest) latest = skews[k];
+    return latest < 0 ? UNKNOWN : LATENCY + read_point_skew - latest;
+  endfunction
+
+  // the frames of the run against what the test expects of each listed tick, and the model's
+  // reading of the same ticks; the first tick given is named T in the messages
+  function void check_ticks(wv_tick_expect_t expected[$], bit [15:0] reference);
+    int count[bit [15:0]];
+    int frame_of[bit [15:0]];
+    for (int i = run_frames; i < env.gt.received_frames.size(); i++) begin
+      bit [15:0] tick = env.gt.received_frames[i].tick();
+      count[tick] = count.exists(tick) ? count[tick] + 1 : 1;
+      frame_of[tick] = i;
+    end
+    foreach (expected[n]) begin
+      wv_tick_expect_t want = expected[n];
+      int offset = int'($signed(want.tick - reference));
+      string label = $sformatf("tick %0d (T %s %0d)", want.tick, offset < 0 ? "-" : "+",
+                               offset < 0 ? -offset : offset);
+      int frames = count.exists(want.tick) ? count[want.tick] : 0;
+      wv_slot slot = env.slot_of_tick(want.tick);
+      wv_frame frame;
+      bit [11:0] flags;
+      bit [7:0] lane_fail;
+      bit [7:0] out_of_sync;
+      longint start;
+
+      // the model must read the tick as the specification has it
+      expect_model(slot != null && slot.lane_fail == want.lane_fail &&
+                   slot.out_of_sync == want.out_of_sync && slot.stretched == want.stretched &&
+                   slot.moved == want.moved, $sformatf("%s read by the model as expected", label));
+      if (slot != null && want.delivered != UNKNOWN && want.used == ~want.lane_fail)
+        expect_model(slot.t_cycle + LATENCY - slot.last_delivered == want.delivered, $sformatf(
+                     "%s: model frame %0d cycles after the words used, expected %0d", label,
+                     slot.t_cycle + LATENCY - slot.last_delivered, want.delivered));
+
+      check(frames == 1, $sformatf("%s: %0d frames, expected 1", label, frames));
+      if (frames == 0) continue;
+      frame = env.gt.received_frames[frame_of[want.tick]];
+      start = env.gt.received_starts[frame_of[want.tick]];
+      flags = frame.flags();
+      lane_fail = frame.data[3][LANE_FAIL_LOW+:8];
+      out_of_sync = frame.data[3][OUT_OF_SYNC_LOW+:8];
+      check(lane_fail == want.lane_fail && out_of_sync == want.out_of_sync, $sformatf(
+            "%s: lane fail %08b, out of sync %08b, expected %08b and %08b", label, lane_fail,
+            out_of_sync, want.lane_fail, want.out_of_sync));
+      check(flags[FLAG_STRETCHED] == want.stretched &&
+            frame.data[3][SUMMARY_STRETCHED] == want.stretched &&
+            flags[FLAG_MOVED] == want.moved && frame.data[3][SUMMARY_MOVED] == want.moved,
+            $sformatf("%s: stretched flag %0d and bit %0d, moved flag %0d and bit %0d, expected %0d and %0d",
+                      label, flags[FLAG_STRETCHED], frame.data[3][SUMMARY_STRETCHED],
+                      flags[FLAG_MOVED], frame.data[3][SUMMARY_MOVED], want.stretched,
+                      want.moved));
+      if (frame_of[want.tick] > run_frames) begin
+        longint period = start - env.gt.received_starts[frame_of[want.tick]-1];
+        check(period == want.period, $sformatf(
+              "%s: %0d cycles after the frame before, expected %0d", label, period, want.period));
+      end
+      if (want.delivered != UNKNOWN) begin
+        longint delivered = env.latency_from_words(want.tick, start, ~want.used);
+        check(delivered == want.delivered, $sformatf(
+              "%s: frame %s cycles after the last word 15 of the lanes that delivered it, expected %0d",
+              label, delivered == UNKNOWN ? "unknown" : $sformatf("%0d", delivered),
+              want.delivered));
+      end
+    end
   endfunction
 endclass
 
@@ -172,7 +267,7 @@ class wv_test_align_cases extends wv_align_test;
   endtask
 endclass
 
-// a lane falls 1 to 8 cycles behind the read point and stretches it after a run of 16 good frames
+// a lane falls 1 to 8 cycles behind the read point and stretches it at the next decision
 class wv_test_align_late_rejoin extends wv_align_test;
   function new();
     super.new("align_late_rejoin");

@@ -5,7 +5,6 @@ class wv_test_clear_events extends wv_align_test;
   localparam int EVENT_OFFSET = 3;
   localparam int READ_OFFSET = 14;
   localparam int SPACING = 12;
-  localparam int RUN_LENGTH = 16;
 
   int deltas[$] = '{0, -1, 1};
 
@@ -91,7 +90,8 @@ class wv_test_clear_events extends wv_align_test;
     finish_run();
   endtask
 
-  // lanes fall one cycle behind the read point in turn, and each stretches it after a run of 16
+  // lanes fall one cycle behind the read point in turn, and each stretches it at the decision of
+  // the tick after its delay
   task stretches();
     int skews[LANES];
     int late_lanes[$];
@@ -105,13 +105,12 @@ class wv_test_clear_events extends wv_align_test;
     begin_run(skews);
     env.start_traffic(16'(env.rng.below(65536)));
     foreach (deltas[i]) begin
-      int late_at = total - 3;
-      stretch_ticks.push_back(late_at + RUN_LENGTH);
-      total += RUN_LENGTH + 5;
+      stretch_ticks.push_back(total - 2);
+      total += SPACING;
     end
     for (int i = 0; i < total; i++) stims.push_back(stim_with(-1, null));
     foreach (stretch_ticks[i]) begin
-      stims[stretch_ticks[i]-RUN_LENGTH].fault[late_lanes[i]] = delay_fault(i + 1);
+      stims[stretch_ticks[i]-1].fault[late_lanes[i]] = delay_fault(i + 1);
     end
     foreach (stims[i]) env.queue(stims[i]);
     foreach (deltas[i]) clear_and_read("STRETCHES", stims[stretch_ticks[i]], deltas[i]);

@@ -49,4 +49,7 @@
 `include "wv_test_rx_words.svh"
 `include "wv_test_rx_lone_tick.svh"
 `include "wv_test_read_point_gap.svh"
+`include "wv_test_read_point_gap_wide.svh"
+`include "wv_test_read_point_gap_errors.svh"
+`include "wv_test_read_point_gap_lost.svh"
 `include "wv_test_spy_rearm.svh"

@@ -7,7 +7,7 @@ class wv_test_realign_restart extends wv_align_test;
   localparam int STATE_RUN = 2;
   localparam int ROW15 = 2;
   localparam int IDLE_FROM = 3;
-  localparam int RUN_LENGTH = 16;
+  localparam int DELAYED = 5;
 
   // from the start-up rules: f is 1 to 17 cycles after t_T, and run starts 26 to 41 cycles after f
   localparam int RESTART_FIRST = 27;
@@ -187,23 +187,20 @@ class wv_test_realign_restart extends wv_align_test;
     begin_run(skews);
     env.start_traffic(16'(env.rng.below(65536)));
     stims.delete();
-    for (int i = 0; i < 5 + RUN_LENGTH; i++)
-      stims.push_back(stim_with(i == 5 ? lane : -1, delay_fault(1)));
+    for (int i = 0; i <= DELAYED; i++)
+      stims.push_back(stim_with(i == DELAYED ? lane : -1, delay_fault(1)));
     foreach (stims[i]) env.queue(stims[i]);
-    wait_read(stims[$-1]);
+    wait_read(stims[DELAYED]);
     starts = env.align.starts;
-    t_end  = stims[$-1].slot.t_cycle + WORDS;
+    t_end  = stims[DELAYED].slot.t_cycle + WORDS;
     realign_at(t_end + ROW0_READ + env.rng.range(0, 15));
     expect_restart(starts, t_end, "realign in the tick of an acceptance");
-    expect_model(env.align.stretches == 0 && env.align.slips[lane] == 1, $sformatf(
-                 "lane %0d slipped and was not accepted", lane));
+    expect_model(env.align.stretches == 0 && env.align.skips == 0 && env.align.slips[lane] == 1,
+                 $sformatf("lane %0d slipped and was not accepted", lane));
     expect_model(env.align.read_point == lane, $sformatf(
                  "lane %0d is the read point after start-up", lane));
     settle();
-
-    // when the delayed lane was the only one at read delay 1, the read point skips back earlier
-    // before the realign, and the skip counts
-    expect_global("STRETCHES", env.align.skips, "after a realign in the tick of an acceptance");
+    expect_global("STRETCHES", 0, "after a realign in the tick of an acceptance");
     end_run();
 
     // an adopted tick number in the tick ended by the realign

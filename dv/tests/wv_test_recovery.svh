@@ -45,9 +45,11 @@ class wv_test_recovery extends wv_align_test;
     env.start_traffic(16'(env.rng.below(65536)));
     for (int i = 0; i < 24; i++) stims.push_back(stim_with(i >= 6 ? 2 : -1, dead_fault()));
     play(stims);
-    settle();
+
+    // lane 2 returns with the ticks after the queued ones, so the read point is looked at before
     expect_model(env.align.skips == 1, "one skip onto the latest lane left");
     expect_model(!env.align.in_sync(2), "lane 2 out");
+    settle();
     end_run();
   endtask
 
@@ -85,7 +87,8 @@ class wv_test_recovery extends wv_align_test;
     play(stims);
     settle();
     expect_model(env.align.slips[lane] >= 20, $sformatf("lane %0d slipped every few ticks", lane));
-    expect_model(env.align.stretches <= 1 + 134 / 17, "at most one late move per 17 ticks");
+    expect_model(env.align.stretches == 0 && env.align.skips == 0,
+                 "the lane returns at its old phase, so the read point never moves");
     expect_model(env.align.in_sync(lane), $sformatf("lane %0d back at the end", lane));
     end_run();
   endtask

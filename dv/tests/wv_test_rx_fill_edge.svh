@@ -1,8 +1,8 @@
 // a held lane has a gap near the end of its frame at the decision, so its fill, and with it the
 // bound n + o <= 9 of a late lane or the surplus of a skip, is smaller than its read delay. In half
-// of the rounds a lane moved late reaches a run length of 16, in the other half the read-point lane
-// dies for good. Each round draws the lanes, the skews, the lateness and the word and length of the
-// gap.
+// of the rounds a lane moved late is judged at the decision after its move, in the other half the
+// read-point lane dies for good. Each round draws the lanes, the skews, the lateness and the word
+// and length of the gap.
 class wv_test_rx_fill_edge extends wv_align_test;
   localparam int ROUNDS = 32;
 
@@ -18,7 +18,7 @@ class wv_test_rx_fill_edge extends wv_align_test;
     int held_lane = (late_lane + 1 + env.rng.below(LANES - 1)) % LANES;
     int lateness = env.rng.range(1, 8);
     bit dies = env.rng.chance(50);
-    int at = dies ? env.rng.range(6, 9) : env.rng.range(20, 23);
+    int at = dies ? env.rng.range(6, 9) : env.rng.range(5, 8);
     int reader = (held_lane + 1) % LANES;
     int latest_left = 0;
 

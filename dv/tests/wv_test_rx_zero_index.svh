@@ -39,10 +39,12 @@ class wv_test_rx_zero_index extends wv_align_test;
     for (int i = 0; i < 20; i++) stims.push_back(stim_with(i >= 6 ? 2 : -1, dead_fault()));
     stims[9].fault[4] = zero_index_fault();
     play(stims);
-    settle();
+
+    // lane 2 returns with the ticks after the queued ones, so the read point is looked at before
     expect_model(env.align.skips == 1 && stims[9].slot.dropped, "tick 9 skipped");
     expect_model(stims[10].slot.lane_fail == 8'h04, "only lane 2 fails the tick after the skip");
     expect_model(lane_at(4, 3), "lane 4 stays in sync at read delay 3");
+    settle();
     end_run();
   endtask
 

@@ -4,6 +4,7 @@ class wv_test_spy_moves extends wv_align_test;
   localparam int SOURCE_TX = 8;
   localparam int FRAMES = 8;
   localparam int LANE_ROW0 = -12;
+  localparam int DELAYED = 9;
 
   function new();
     super.new("spy_moves");
@@ -69,19 +70,21 @@ class wv_test_spy_moves extends wv_align_test;
     end
   endtask
 
-  // a lane falls behind by a few cycles and stretches the read point after 16 good frames
+  // a lane falls behind by a few cycles in tick D and stretches the read point before D + 2, so a
+  // capture armed in D - 4 to D - 1 holds the stretched frame after its first one
   task stretch(int source);
     int skews[LANES];
     int late = env.rng.range(1, 5);
     int lane = env.rng.range(1, LANES - 1);
-    int armed_in = env.rng.range(16, 19);
+    int armed_in = env.rng.range(DELAYED - 4, DELAYED - 1);
     wv_stim stims[$];
     foreach (skews[k]) skews[k] = env.rng.range(0, 8 - late);
     skews[0] = 8 - late;
     skews[lane] = 8 - late;
     begin_run(skews);
     env.start_traffic(16'(env.rng.below(65536)));
-    for (int i = 0; i < 32; i++) stims.push_back(stim_with(i == 5 ? lane : -1, delay_fault(late)));
+    for (int i = 0; i < 32; i++)
+      stims.push_back(stim_with(i == DELAYED ? lane : -1, delay_fault(late)));
     foreach (stims[i]) env.queue(stims[i]);
     env.wait_sent(stims[armed_in]);
     capture(source == LANES ? SOURCE_TX : (lane + 1 + env.rng.below(LANES - 1)) % LANES,

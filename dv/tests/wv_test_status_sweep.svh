@@ -127,7 +127,7 @@ class wv_test_status_sweep extends wv_align_test;
       end
       judge({pass, ", commits"});
 
-      // a lane falls behind and stretches the read point once its run length is 16
+      // a lane falls behind and stretches the read point at the next decision
       stims.delete();
       clear_statistics();
       for (int i = 0; i < 22; i++) stims.push_back(stim_with(i == 1 ? latest : -1, delay_fault(2)));

@@ -131,6 +131,15 @@ virtual class wv_align_test extends wv_test;
     return latest < 0 ? UNKNOWN : LATENCY + read_point_skew - latest;
   endfunction
 
+  // a tick that must not be read: no frame of the run carries its number, and the model read none
+  function void check_no_frame(bit [15:0] tick, string label);
+    int frames = 0;
+    for (int i = run_frames; i < env.gt.received_frames.size(); i++)
+      if (env.gt.received_frames[i].tick() == tick) frames++;
+    expect_model(env.slot_of_tick(tick) == null, $sformatf("%s not read by the model", label));
+    check(frames == 0, $sformatf("%s: %0d frames, expected none", label, frames));
+  endfunction
+
   // the frames of the run against what the test expects of each listed tick, and the model's
   // reading of the same ticks; the first tick given is named T in the messages
   function void check_ticks(wv_tick_expect_t expected[$], bit [15:0] reference);

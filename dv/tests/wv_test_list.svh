@@ -52,4 +52,7 @@
 `include "wv_test_read_point_gap_wide.svh"
 `include "wv_test_read_point_gap_errors.svh"
 `include "wv_test_read_point_gap_lost.svh"
+`include "wv_test_review_gap_all.svh"
+`include "wv_test_review_gap_index.svh"
+`include "wv_test_review_gap_adopt.svh"
 `include "wv_test_spy_rearm.svh"

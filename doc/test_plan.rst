@@ -86,9 +86,12 @@ pass and its cover points below are hit.
    * - read-point lane delayed between frames
      - one idle cycle before word 0 of the read-point lane, which stays one
        cycle later while every other lane has a read delay of 3 or more. The
-       lane waits late by 1 with no skip, every tick is read, and the lane
-       joins by a stretch of 1 when its run length reaches 16
-     - rx ``gap_read_point``
+       lane fails the gap tick and the next, and joins by a stretch of 1 two
+       ticks after the gap with no skip and every tick read. With the other
+       lanes at skews 0 and 1 the two ticks are read 6 cycles after the last
+       word 15 of the lanes that delivered them, and every later tick at the
+       read-point lane's word 15
+     - rx ``gap_read_point``, ``gap_read_point_wide``
    * - read-point lane delayed inside a frame
      - the same idle cycle after word 0, in mid-frame and before word 15,
        where the lane is still held with a fill of 0
@@ -97,33 +100,55 @@ pass and its cover points below are hit.
      - the delay of ``gap_read_point``, and the lane's frames of the delayed
        tick and the next fail their CRC. The lane is ready at neither of the
        next two decisions, so the third tick after the delay is skipped, and
-       the lane joins late by 1 plus the surplus by a stretch when its run
-       length reaches 16
+       the lane joins late by 1 plus the surplus by a stretch at the next
+       decision
      - rx ``gap_read_point_errors``
-   * - waiting lane that fails now and then
-     - the read-point lane waits late by 1 while the other lanes have read
-       delay 6 and fails a frame every 10 ticks for 60 ticks. No tick is
-       skipped or stretched until its run length reaches 16 after the last
-       failed frame
-     - rx ``gap_flaky``
-   * - read-point lane lost while another lane waits
-     - a lane at read delay 2 waits late by 2 after a gap, and the read-point
-       lane dies for good four ticks later. No tick is skipped, and the
-       waiting lane joins by a stretch of 2 when its run length reaches 16
-     - rx ``gap_lost_read_point``
-   * - waiting lane disabled for a while
-     - the delay of ``gap_read_point``, and the waiting lane is disabled for
-       three ticks. The decisions without it skip a tick, and its run length
-       counts on, so it joins by a stretch in the same tick as without the
-       disable
+   * - late lane that fails now and then
+     - the read-point lane is late by 1 after a gap and fails a frame every
+       10 ticks, from the gap tick, the next or later. It returns at the
+       first decision at which a good frame of it is ready, and afterwards
+       each failed frame fails its own tick with a CRC error and no slip
+     - rx ``gap_flaky``, ``gap_read_point_flaky``
+   * - read-point lane lost after another lane falls behind
+     - a lane falls behind the read-point lane after a gap and joins by a
+       stretch two ticks later, so the loss of the old read-point lane for
+       good two ticks after that moves nothing, with the read point on the
+       new lane's word 15
+     - rx ``gap_lost_read_point``, ``gap_then_lost``
+   * - late lane disabled for a while
+     - the delay of ``gap_read_point``, and the lane is disabled for three
+       ticks before it is judged. The decisions without it skip a tick, and
+       it joins by a stretch at the first decision after it is enabled again
      - rx ``gap_enable_toggle``
    * - read-point lane delayed, through the whole block
      - one idle cycle before word 0 of the read-point lane, which stays one
-       cycle later while every other lane has a read delay of 3 or more.
-       Every tick number has one output frame and none carries the moved
-       flag, the lane counts one ``SLIP`` and one ``FRAMING_ERR``, and it
-       joins by a stretch of 1 when its run length reaches 16
-     - top ``read_point_gap``
+       cycle later while every other lane has a read delay of 3 or more, or
+       moves from skew 7 to 8 while the others sit at 0 and 1. Every tick
+       number has one output frame and none carries the moved flag, the lane
+       fails T and T + 1 and joins by a stretch of 1 at T + 2, counting one
+       ``SLIP`` and one ``FRAMING_ERR``. Every frame is checked against the
+       last word 15 of the lanes whose words it used: T and T + 1 late by the
+       smallest read delay of the other lanes less one, all others at 22
+       cycles
+     - top ``read_point_gap``, ``read_point_gap_wide``
+   * - read-point lane delayed, with CRC errors, through the whole block
+     - the wide case, with a CRC error in every tenth frame of the lane from
+       T, T + 1, T + 2 or T + 6 on. The lane returns at the first decision
+       with a good frame of it, and afterwards each failed frame costs that
+       tick only, at 22 cycles from the words used
+     - top ``read_point_gap_errors``
+   * - read-point lane lost after a second lane gaps
+     - two lanes at skew 6 and six at 0 or 1. The second lane gaps, returns
+       by a stretch of 1 at T + 2, and becomes the read point, so the loss of
+       the first lane four ticks later moves nothing and every frame is at
+       22 cycles from the words used
+     - top ``read_point_gap_lost``
+   * - review cases kept by the rules
+     - every lane at read delay 1 gapping together (start-up again, T + 2
+       and T + 3 without a frame), a broken word index in the frame after a
+       gap (T + 3 skipped, a stretch of 3), and an adopted tick number while
+       the read-point lane is out for one tick (a skip, a stretch of 2)
+     - top ``review_gap_all``, ``review_gap_index``, ``review_gap_adopt``
    * - tower solver
      - corners of the input and coefficient ranges, negative solves, clamps,
        saturation, unconfigured towers, showers
@@ -389,7 +414,7 @@ Receiver
      - hit for every lane
    * - ``wv_cover_aligner.c_slip``, ``c_early_lane_joins``,
        ``c_late_lane_accepted``, ``c_two_late_lanes_accepted``,
-       ``c_late_lane_waits``, ``c_lane_refused``
+       ``c_late_lane_ends_count``, ``c_lane_refused``
      - the decisions of a tick on its searching and in-sync lanes
      - hit
    * - ``wv_cover_aligner.c_stretch``, ``c_stretch_longest``, ``c_skip``,

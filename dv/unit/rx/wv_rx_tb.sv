@@ -88,9 +88,15 @@ module tb;
   pulse_t pulses[$];
   expected_event_t pending[$];
 
-  // records and slips seen on the receiver
+  // records, their row 0 cycles, slips and CRC errors seen on the receiver
   tick_rec_t dut_records[$];
+  longint dut_record_row0[$];
+  longint dut_row0;
   int unsigned dut_slips[NUM_LANES];
+  int unsigned dut_crcs[NUM_LANES];
+
+  // cycle in which each lane sent word 15 of the frame of a tick
+  longint frame_end_cycle[NUM_LANES][logic [TICK_W-1:0]];
 
   function automatic string rec_text(tick_rec_t rec);
     return $sformatf(
@@ -162,6 +168,7 @@ module tb;
                ));
       end
     end
+    if (rx_solver_row.valid === 1'b1 && rx_solver_row.row == '0) dut_row0 = cycle;
     if (rx_spy_valid !== exp_row_valid)
       fail($sformatf("spy valid %b, expected %b", rx_spy_valid, exp_row_valid));
     else if (exp_row_valid) begin
@@ -175,7 +182,10 @@ module tb;
     end
 
     // tick record
-    if (rx_solver_rec_valid === 1'b1) dut_records.push_back(rx_solver_rec);
+    if (rx_solver_rec_valid === 1'b1) begin
+      dut_records.push_back(rx_solver_rec);
+      dut_record_row0.push_back(dut_row0);
+    end
     if (rx_solver_rec_valid !== exp_rec_valid) begin
       fail($sformatf(
            "record valid %b, expected %b%s",
@@ -213,7 +223,10 @@ module tb;
 
     // event pulses
     for (int k = 0; k < NUM_LANES; k++) begin
-      if (rx_ctrl_lane_events[k].crc === 1'b1) pulses.push_back('{k * 4 + EVENT_CRC, cycle});
+      if (rx_ctrl_lane_events[k].crc === 1'b1) begin
+        pulses.push_back('{k * 4 + EVENT_CRC, cycle});
+        dut_crcs[k]++;
+      end
       if (rx_ctrl_lane_events[k].framing === 1'b1)
         pulses.push_back('{k * 4 + EVENT_FRAMING, cycle});
       if (rx_ctrl_lane_events[k].slip === 1'b1) begin
@@ -236,6 +249,7 @@ module tb;
     if (rst_n) compare_outputs();
     for (int k = 0; k < NUM_LANES; k++) begin
       pins[k] = tx[k].next_pin();
+      if (pins[k].valid && pins[k].frame_end) frame_end_cycle[k][pins[k].tick] = cycle;
       rx_valid[k] = pins[k].valid;
       rx_data[k] = pins[k].data;
       rx_sideband[k] = pins[k].sideband;
@@ -312,7 +326,10 @@ module tb;
 
   // new transmitters with the given skews; tick numbers start at a random place
   task automatic start_lanes(int skews[NUM_LANES], logic [TICK_W-1:0] first_tick);
-    for (int k = 0; k < NUM_LANES; k++) tx[k] = new(k, first_tick, skews[k]);
+    for (int k = 0; k < NUM_LANES; k++) begin
+      tx[k] = new(k, first_tick, skews[k]);
+      frame_end_cycle[k].delete();
+    end
   endtask
 
   function automatic int future_frame();
@@ -368,7 +385,11 @@ module tb;
     reported = 0;
     records_checked = 0;
     rows_checked = 0;
-    foreach (dut_slips[k]) dut_slips[k] = 0;
+    dut_row0 = -1;
+    foreach (dut_slips[k]) begin
+      dut_slips[k] = 0;
+      dut_crcs[k]  = 0;
+    end
     exp_row_valid = 1'b0;
     exp_rec_valid = 1'b0;
     exp_in_sync = '0;

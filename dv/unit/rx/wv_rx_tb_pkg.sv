@@ -5,7 +5,6 @@ package wv_rx_tb_pkg;
   localparam int MAX_READ_DELAY = 9;
   localparam int KEEP_ARRIVALS = 160;
   localparam longint FRAME_CYCLES = 16;
-  localparam int RUN_FULL = 16;
   localparam int MAX_LATE = 8;
   localparam int KEEP_LANE_EVENTS = 8;
   localparam int SKIP_AFTER = 3;
@@ -24,10 +23,13 @@ package wv_rx_tb_pkg;
   localparam int EVENT_STRETCH = 33;
   localparam int NUM_EVENT_KEYS = 34;
 
+  // frame_end and tick mark the word 15 of a frame as sent, for the tests
   typedef struct {
     bit                    valid;
     logic [DATA_W-1:0]     data;
     logic [SIDEBAND_W-1:0] sideband;
+    bit                    frame_end;
+    logic [TICK_W-1:0]     tick;
   } pin_t;
 
   typedef struct {
@@ -42,7 +44,6 @@ package wv_rx_tb_pkg;
     longint            cycle;
     bit                good;
     logic [TICK_W-1:0] tick;
-    int                run;
   } lane_event_t;
 
   typedef struct {
@@ -151,6 +152,8 @@ package wv_rx_tb_pkg;
     function automatic void add_idle(int cycles);
       pin_t pin;
       pin.valid = 1'b0;
+      pin.frame_end = 1'b0;
+      pin.tick = '0;
       repeat (cycles) begin
         pin.data = {$urandom, $urandom};
         pin.sideband = 4'($urandom);
@@ -200,6 +203,8 @@ package wv_rx_tb_pkg;
           pin.valid = 1'b1;
           pin.data = words[w].data;
           pin.sideband = words[w].sideband;
+          pin.frame_end = w == WORDS_PER_FRAME - 1;
+          pin.tick = next_tick;
           queue.push_back(pin);
         end
       end
@@ -236,9 +241,6 @@ package wv_rx_tb_pkg;
     int crc_position[NUM_LANES];
     logic [27:0] sideband_history[NUM_LANES];
     lane_event_t lane_history[NUM_LANES][$];
-    longint last_good_cycle[NUM_LANES];
-    logic [TICK_W-1:0] last_good_tick[NUM_LANES];
-    int run_length[NUM_LANES];
 
     // aligner
     align_state_e state;
@@ -288,7 +290,6 @@ package wv_rx_tb_pkg;
     bit read_ok[NUM_LANES][WORDS_PER_FRAME];
     bit read_present[NUM_LANES][WORDS_PER_FRAME];
     bit read_crc_ok[NUM_LANES];
-    int run_length_seen[NUM_LANES];
     longint read_arrival[NUM_LANES][WORDS_PER_FRAME];
     lane_word_t read_word[NUM_LANES][WORDS_PER_FRAME];
 
@@ -320,7 +321,6 @@ package wv_rx_tb_pkg;
     int stretch_sizes[$];
     int move_sizes[$];
     int late_sizes[$];
-    int wait_runs[$];
     bit trace;
 
     function automatic void note(longint now, string text);
@@ -347,9 +347,6 @@ package wv_rx_tb_pkg;
         crc_position[k] = 15;
         sideband_history[k] = '0;
         lane_history[k].delete();
-        last_good_cycle[k] = -1000;
-        last_good_tick[k] = '0;
-        run_length[k] = 0;
       end
       lane_en_before = '0;
       events.delete();
@@ -376,7 +373,6 @@ package wv_rx_tb_pkg;
       stretch_sizes.delete();
       move_sizes.delete();
       late_sizes.delete();
-      wait_runs.delete();
     endfunction
 
     function automatic void expect_event(int key, longint earliest, longint deadline,
@@ -680,7 +676,6 @@ package wv_rx_tb_pkg;
       bit early[NUM_LANES];
       bit late[NUM_LANES];
       bit far[NUM_LANES];
-      bit waiting[NUM_LANES];
       bit any_held = 1'b0;
       bit any_ready = 1'b0;
       int stretch = 0;
@@ -694,7 +689,6 @@ package wv_rx_tb_pkg;
         early[k] = 1'b0;
         late[k] = 1'b0;
         far[k] = 1'b0;
-        waiting[k] = 1'b0;
         if (!searching[k] || !en_next[k] || adopted) continue;
         if (!newest_event(k, t_now - 2, item)) continue;
         if (!item.good || item.cycle < t_previous - 1) continue;
@@ -702,11 +696,10 @@ package wv_rx_tb_pkg;
         any_ready = 1'b1;
         frame_end[k] = int'(item.cycle - t_now);
         offset[k] = frame_end[k] - 16 * signed16(item.tick - tick_final);
-        run_length_seen[k] = item.run;
         early[k] = offset[k] >= -MAX_LATE && offset[k] <= 0;
         late[k] = offset[k] >= 1 && offset[k] <= MAX_LATE;
         far[k] = !early[k] && !late[k];
-        note(now, $sformatf("lane %0d ready, offset %0d, run length %0d", k, offset[k], item.run));
+        note(now, $sformatf("lane %0d ready, offset %0d", k, offset[k]));
       end
 
       if (any_held) begin
@@ -725,15 +718,11 @@ package wv_rx_tb_pkg;
             n_skew++;
             expect_event(k * 4 + EVENT_SKEW, r_cur + 1, r_cur + 17);
             note(now, $sformatf("lane %0d refused at offset %0d", k, offset[k]));
-          end else if (late[k] && run_length_seen[k] >= RUN_FULL) begin
+          end else if (late[k]) begin
             join_next[k] = 1'b1;
             late_by[k] = offset[k];
             if (offset[k] > stretch) stretch = offset[k];
             note(now, $sformatf("lane %0d late by %0d accepted", k, offset[k]));
-          end else if (late[k]) begin
-            waiting[k] = 1'b1;
-            wait_runs.push_back(run_length_seen[k]);
-            note(now, $sformatf("lane %0d late by %0d waits", k, offset[k]));
           end else if (early[k]) begin
             join_next[k] = 1'b1;
           end
@@ -750,7 +739,6 @@ package wv_rx_tb_pkg;
           for (int k = 0; k < NUM_LANES; k++) begin
             if (held[k] && fill[k] - 1 < surplus) surplus = fill[k] - 1;
             if (ready[k] && early[k] && -offset[k] < surplus) surplus = -offset[k];
-            if (waiting[k] && -offset[k] < surplus) surplus = -offset[k];
           end
           skip_count = surplus >= 1 ? skip_count + 1 : 0;
           if (skip_count >= SKIP_AFTER) begin
@@ -888,19 +876,9 @@ package wv_rx_tb_pkg;
 
     function automatic void lane_event(int lane, longint now, bit good, logic [TICK_W-1:0] tick);
       lane_event_t item;
-      if (good) begin
-        if (last_good_cycle[lane] == now - FRAME_CYCLES && tick == last_good_tick[lane] + 1'b1)
-          run_length[lane] = run_length[lane] < RUN_FULL ? run_length[lane] + 1 : RUN_FULL;
-        else run_length[lane] = 1;
-        last_good_cycle[lane] = now;
-        last_good_tick[lane]  = tick;
-      end else begin
-        run_length[lane] = 0;
-      end
       item.cycle = now;
       item.good = good;
       item.tick = tick;
-      item.run = run_length[lane];
       lane_history[lane].push_back(item);
       if (lane_history[lane].size() > KEEP_LANE_EVENTS) void'(lane_history[lane].pop_front());
     endfunction

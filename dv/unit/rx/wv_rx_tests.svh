@@ -15,6 +15,230 @@ function automatic void count_lane_failures(output int failures);
   failures = model.n_lane_fail;
 endfunction
 
+localparam int NO_TICK = 1 << 20;
+localparam int MAX_TICKS = 80;
+
+// a row read in cycle r is seen one cycle later, and t of its tick is r + 13
+localparam longint ROW0_TO_T = 12;
+
+// outcome of a case in the receiver's records, worked out from the rules, by tick after the
+// origin. Every tick before the origin passes. A tick with a read lane is read with t at that
+// lane's word 15, any other tick read_late cycles after the last word 15 of the lanes that
+// delivered it.
+typedef struct {
+  logic [TICK_W-1:0] origin;
+  logic [NUM_LANES-1:0] fail[MAX_TICKS];
+  logic [NUM_LANES-1:0] out[MAX_TICKS];
+  int read_lane[MAX_TICKS];
+  int read_late[MAX_TICKS];
+  logic [MAX_TICKS-1:0] skipped;
+  logic [MAX_TICKS-1:0] stretched;
+  int slips[NUM_LANES];
+  int crcs[NUM_LANES];
+  int last;
+} outcome_t;
+
+typedef struct {
+  int records;
+  int unsigned slips[NUM_LANES];
+  int unsigned crcs[NUM_LANES];
+  int lates;
+  int moves;
+  int stretches;
+} mark_t;
+
+function automatic outcome_t all_pass(logic [TICK_W-1:0] origin, int last);
+  outcome_t want;
+  want.origin = origin;
+  for (int i = 0; i < MAX_TICKS; i++) begin
+    want.fail[i] = '0;
+    want.out[i] = '0;
+    want.read_lane[i] = -1;
+    want.read_late[i] = 0;
+  end
+  want.skipped = '0;
+  want.stretched = '0;
+  foreach (want.slips[k]) begin
+    want.slips[k] = 0;
+    want.crcs[k]  = 0;
+  end
+  want.last = last;
+  return want;
+endfunction
+
+// the lane slips in tick from and is out of sync up to tick to
+function automatic void slip_out(inout outcome_t want, input int lane, int from, int to);
+  for (int i = from; i < to && i < MAX_TICKS; i++) begin
+    want.fail[i][lane] = 1'b1;
+    want.out[i][lane]  = i > from;
+  end
+  want.slips[lane]++;
+endfunction
+
+// disabled or searching from tick from up to tick to
+function automatic void out_of_sync(inout outcome_t want, input int lane, int from, int to);
+  for (int i = from; i < to && i < MAX_TICKS; i++) begin
+    want.fail[i][lane] = 1'b1;
+    want.out[i][lane]  = 1'b1;
+  end
+endfunction
+
+function automatic void crc_fail(inout outcome_t want, input int lane, int tick);
+  want.fail[tick][lane] = 1'b1;
+  want.crcs[lane]++;
+endfunction
+
+function automatic void late_reads(inout outcome_t want, input int from, int to, int late);
+  for (int i = from; i < to; i++) want.read_late[i] = late;
+endfunction
+
+function automatic void read_on(inout outcome_t want, input int lane, int from, int to);
+  for (int i = from; i < to; i++) want.read_lane[i] = lane;
+endfunction
+
+function automatic mark_t mark_now();
+  mark_t mark;
+  mark.records = dut_records.size();
+  mark.slips = dut_slips;
+  mark.crcs = dut_crcs;
+  mark.lates = model.late_sizes.size();
+  mark.moves = model.move_sizes.size();
+  mark.stretches = model.stretch_sizes.size();
+  return mark;
+endfunction
+
+// lanes at the given skews from a random first tick, running with every lane passing
+task automatic start_case(int skews[NUM_LANES], output logic [TICK_W-1:0] first_tick,
+                          input int ticks = 4);
+  int latest = 0;
+  int failures;
+  first_tick = random_tick();
+  start_lanes(skews, first_tick);
+  apply_reset($urandom_range(6, 2));
+  wait_run();
+  foreach (skews[k]) if (skews[k] > skews[latest]) latest = k;
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[latest] - skews[k]);
+  failures = model.n_lane_fail;
+  run_ticks(ticks);
+  if (model.n_lane_fail != failures) fail("model failed a lane before the case");
+endtask
+
+// until the model reads row 0 of the given tick
+task automatic run_to_tick(logic [TICK_W-1:0] tick);
+  longint limit = cycle + FRAME_CYCLES * 40;
+  while (!(model.row >= 0 && model.tick_counted == tick) && cycle < limit) run_to_row0();
+  if (model.row < 0 || model.tick_counted != tick)
+    fail($sformatf("the model never read tick %0d", tick));
+endtask
+
+task automatic run_to_last(outcome_t want, mark_t mark);
+  longint limit = cycle + FRAME_CYCLES * (want.last + 48);
+  while (cycle < limit && !(dut_records.size() > mark.records
+                            && signed16(dut_records[$].tick - want.origin) >= want.last))
+    run_ticks(1);
+endtask
+
+// t of a record against the word 15 of its read lane, or of the lanes that delivered it
+function automatic void check_read_point(int i, int lane, int late);
+  tick_rec_t record = dut_records[i];
+  longint t = dut_record_row0[i] + ROW0_TO_T;
+  longint last_end = -1;
+  for (int k = 0; k < NUM_LANES; k++) begin
+    if (record.lane_fail[k]) continue;
+    if (!frame_end_cycle[k].exists(record.tick))
+      fail($sformatf("lane %0d passes tick %0d, whose word 15 it never sent", k, record.tick),
+           1'b1);
+    else if (frame_end_cycle[k][record.tick] > last_end) last_end = frame_end_cycle[k][record.tick];
+  end
+  if (last_end > t)
+    fail($sformatf("tick %0d read with t in cycle %0d before a word 15 in cycle %0d", record.tick,
+                   t, last_end), 1'b1);
+  if (lane >= 0) begin
+    longint lane_end = frame_end_cycle[lane].exists(record.tick) ?
+        frame_end_cycle[lane][record.tick] : -1;
+    if (lane_end != t)
+      fail($sformatf("tick %0d read with t in cycle %0d, and lane %0d sent its word 15 in %0d",
+                     record.tick, t, lane, lane_end), 1'b1);
+  end else if (last_end >= 0 && t - last_end != late) begin
+    fail($sformatf("tick %0d read with t %0d cycles after the last word 15 delivered, wanted %0d",
+                   record.tick, t - last_end, late), 1'b1);
+  end
+endfunction
+
+function automatic void check_outcome(outcome_t want, mark_t mark);
+  if (dut_records.size() <= mark.records
+      || signed16(dut_records[mark.records].tick - want.origin) >= 0
+      || signed16(dut_records[$].tick - want.origin) < want.last)
+    fail($sformatf("no records from before tick %0d to tick %0d", want.origin,
+                   want.origin + TICK_W'(want.last)), 1'b1);
+  for (int i = mark.records; i < dut_records.size(); i++) begin
+    tick_rec_t record = dut_records[i];
+    int offset = signed16(record.tick - want.origin);
+    bit after_skip = offset > 0 && offset <= MAX_TICKS && want.skipped[offset-1];
+    logic [NUM_LANES-1:0] want_fail = '0;
+    logic [NUM_LANES-1:0] want_out = '0;
+    if (offset >= MAX_TICKS) begin
+      fail($sformatf("record of tick %0d is past the case", record.tick), 1'b1);
+      continue;
+    end
+    if (offset >= 0) begin
+      want_fail = want.fail[offset];
+      want_out  = want.out[offset];
+    end
+    if (i > mark.records
+        && signed16(record.tick - dut_records[i-1].tick) != (after_skip ? 2 : 1))
+      fail($sformatf("record of tick %0d follows tick %0d", record.tick, dut_records[i-1].tick),
+           1'b1);
+    if (offset >= 0 && want.skipped[offset])
+      fail($sformatf("tick %0d was read, not skipped", record.tick), 1'b1);
+    if (record.moved != after_skip)
+      fail($sformatf("record of tick %0d has moved %b", record.tick, record.moved), 1'b1);
+    if (record.stretched != (offset >= 0 && want.stretched[offset]))
+      fail($sformatf("record of tick %0d has stretched %b", record.tick, record.stretched), 1'b1);
+    if (record.lane_fail != want_fail || record.out_of_sync != want_out)
+      fail($sformatf("record of tick %0d fails %b, out of sync %b, wanted %b and %b", record.tick,
+                     record.lane_fail, record.out_of_sync, want_fail, want_out), 1'b1);
+    if (offset >= 0) check_read_point(i, want.read_lane[offset], want.read_late[offset]);
+    else check_read_point(i, -1, 0);
+  end
+  for (int k = 0; k < NUM_LANES; k++) begin
+    if (dut_slips[k] - mark.slips[k] != want.slips[k])
+      fail($sformatf("lane %0d slipped %0d times, wanted %0d", k, dut_slips[k] - mark.slips[k],
+                     want.slips[k]), 1'b1);
+    if (dut_crcs[k] - mark.crcs[k] != want.crcs[k])
+      fail($sformatf("lane %0d counted %0d CRC errors, wanted %0d", k, dut_crcs[k] - mark.crcs[k],
+                     want.crcs[k]), 1'b1);
+  end
+endfunction
+
+function automatic string ints_text(int values[$], int from);
+  string text = "";
+  for (int i = from; i < values.size(); i++) text = {text, $sformatf(" %0d", values[i])};
+  return text;
+endfunction
+
+// the model's skips and stretches since the mark, by size, and the lateness of every late lane
+// it judged
+function automatic void check_model(mark_t mark, int moves[$], int stretches[$], int lates[$]);
+  if (ints_text(model.move_sizes, mark.moves) != ints_text(moves, 0))
+    fail($sformatf("model skipped with surplus%s, wanted%s", ints_text(model.move_sizes,
+                   mark.moves), ints_text(moves, 0)), 1'b1);
+  if (ints_text(model.stretch_sizes, mark.stretches) != ints_text(stretches, 0))
+    fail($sformatf("model stretched by%s, wanted%s", ints_text(model.stretch_sizes,
+                   mark.stretches), ints_text(stretches, 0)), 1'b1);
+  if (ints_text(model.late_sizes, mark.lates) != ints_text(lates, 0))
+    fail($sformatf("model judged lateness%s, wanted%s", ints_text(model.late_sizes, mark.lates),
+                   ints_text(lates, 0)), 1'b1);
+endfunction
+
+// surplus of the held lanes without the given lane at read delay 1
+function automatic int surplus_without(int lane, int skews[NUM_LANES]);
+  int surplus = MAX_READ_DELAY;
+  for (int k = 0; k < NUM_LANES; k++)
+    if (k != lane && skews[lane] - skews[k] < surplus) surplus = skews[lane] - skews[k];
+  return surplus;
+endfunction
+
 task automatic test_static_skew();
   int skews[NUM_LANES];
   repeat (4) begin
@@ -180,14 +404,20 @@ task automatic test_gap();
   set_mods(0, future_frame(), mods);
   run_ticks(5);
   if (model.n_slip != 0) fail("model slipped on a gap with slack");
+  expect_delay(0, 3);
+
+  // lane 5 fails the tick of the gap, and its frame of that tick makes it ready late by 1 at the
+  // next decision
   mods.gap_word = 9;
   set_mods(5, future_frame(), mods);
-  run_ticks(8);
-  if (model.n_stretch != 0) fail("model stretched before a run of 16 good frames");
-  run_ticks(16);
-  expect_at_least("slip", model.n_slip, 1);
-  expect_at_least("stretch", model.n_stretch, 1);
-  if (!model.in_sync[5] || model.delay[5] != 1) fail("model did not make lane 5 the read point");
+  wait_slip(5);
+  run_ticks(2);
+  if (model.n_slip != 1) fail($sformatf("model slipped %0d times, wanted once", model.n_slip));
+  if (model.n_move != 0) fail("model skipped a tick");
+  if (model.n_stretch != 1 || model.stretch_sizes[$] != 1) fail("model did not stretch once by 1");
+  expect_delay(5, 1);
+  expect_delay(0, 4);
+  for (int k = 1; k < NUM_LANES; k++) if (k != 5) expect_delay(k, 2);
 endtask
 
 task automatic test_dead_lane();
@@ -248,7 +478,7 @@ task automatic test_late_rejoin();
     int lane;
     int stretches;
     int moves;
-    int surplus;
+    int slips;
     frame_mods_t mods = no_mods();
     random_skews(skews, 8 - late);
     begin_lanes(skews);
@@ -257,16 +487,18 @@ task automatic test_late_rejoin();
     lane = read_point_lane();
     stretches = model.n_stretch;
     moves = model.n_move;
+    slips = model.n_slip;
     mods.idle_before = late;
     set_mods(lane, future_frame(), mods);
-    run_ticks(8);
-    if (model.n_stretch != stretches) fail("model stretched before a run of 16 good frames");
-    run_ticks(16);
-    surplus = model.n_move != moves ? model.move_sizes[$] : 0;
-    if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != late + surplus)
-      fail($sformatf("model did not stretch by %0d", late + surplus));
-    if (!model.in_sync[lane] || model.delay[lane] != 1)
-      fail($sformatf("model did not make lane %0d the read point", lane));
+
+    // the frame of the tick that the lane fails makes it ready late at the next decision
+    wait_slip(lane);
+    run_ticks(2);
+    if (model.n_slip != slips + 1) fail("model slipped another lane");
+    if (model.n_move != moves) fail("model skipped a tick");
+    if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != late)
+      fail($sformatf("model did not stretch once by %0d", late));
+    expect_delay(lane, 1);
   end
 endtask
 
@@ -415,27 +647,62 @@ endtask
 
 task automatic test_lane_enable();
   int skews[NUM_LANES];
-  int lane;
-  random_skews(skews, 7);
-  begin_lanes(skews);
-  wait_run();
-  run_ticks(4);
+  int lane = $urandom_range(NUM_LANES - 1, 0);
+  int other = (lane + 2) % NUM_LANES;
+  int distance = $urandom_range(7, 1);
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int moves[$];
+  int stretches[$];
+  int lates[$];
 
-  to_mid_tick();
-  ctrl_rx_lane_en[2] = 1'b0;
-  run_ticks(4);
-  if (model.in_sync[2]) fail("model kept the disabled lane in sync");
-  to_mid_tick();
-  ctrl_rx_lane_en[2] = 1'b1;
-  run_ticks(20);
+  // no lane at skew 0, so the read-point lane can return one cycle later than before
+  one_latest(skews, lane, distance);
+  foreach (skews[k]) if (skews[k] == 0) skews[k] = 1;
+  start_case(skews, first_tick);
 
-  lane = read_point_lane();
+  // a lane off for four ticks read is early when it searches again, and joins a tick later
+  mark = mark_now();
+  run_to_row0();
+  want = all_pass(model.tick_counted, 8);
+  out_of_sync(want, other, 1, 6);
+  to_mid_tick();
+  ctrl_rx_lane_en[other] = 1'b0;
+  run_ticks(4);
+  to_mid_tick();
+  ctrl_rx_lane_en[other] = 1'b1;
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+
+  // the read-point lane is off for three ticks read and loses a cycle meanwhile. The other lanes
+  // skip a tick, and the lane is judged on its newest frame when it searches again, late by the
+  // distance plus 1.
+  mark = mark_now();
+  run_to_row0();
+  want = all_pass(model.tick_counted, 12);
+  mods.idle_before = 1;
+  if (tx[lane].frame_index > int'(want.origin - first_tick) + 2)
+    fail("the frame that should lose a cycle was already sent");
+  set_mods(lane, int'(want.origin - first_tick) + 2, mods);
+  out_of_sync(want, lane, 1, SKIP_AFTER + 3);
+  want.skipped[SKIP_AFTER] = 1'b1;
+  want.stretched[SKIP_AFTER+3] = 1'b1;
+  late_reads(want, 1, SKIP_AFTER, distance);
+  moves.push_back(distance);
+  stretches.push_back(distance + 1);
+  lates.push_back(distance + 1);
   to_mid_tick();
   ctrl_rx_lane_en[lane] = 1'b0;
   run_ticks(3);
   to_mid_tick();
   ctrl_rx_lane_en[lane] = 1'b1;
-  run_ticks(20);
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+  skews[lane]++;
 
   to_mid_tick();
   ctrl_rx_lane_en = '0;
@@ -444,8 +711,7 @@ task automatic test_lane_enable();
   ctrl_rx_lane_en = '1;
   run_ticks(22);
   expect_at_least("rejoin", model.n_rejoin, 10);
-  for (int k = 0; k < NUM_LANES; k++)
-    if (!model.in_sync[k]) fail($sformatf("model left lane %0d out of sync", k));
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[lane] - skews[k]);
 endtask
 
 // a lane 8 cycles ahead of the read point rejoins with a read delay of 9 after a slip
@@ -717,7 +983,7 @@ task automatic test_rejoin_exact8();
   int stretches;
   frame_mods_t mods;
 
-  // late by 8 with the right tick number: accepted after a run of 16
+  // late by 8 with the right tick number: accepted at the decision after the slip
   foreach (skews[k]) skews[k] = 0;
   begin_lanes(skews);
   wait_run();
@@ -725,7 +991,7 @@ task automatic test_rejoin_exact8();
   stretches = model.n_stretch;
   late_frame(3, future_frame(), 8);
   wait_slip(3);
-  run_ticks(20);
+  run_ticks(2);
   if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 8)
     fail("model did not stretch once by 8");
   expect_delay(3, 1);
@@ -813,47 +1079,64 @@ task automatic test_slip_boundary();
   end
 endtask
 
-// a late lane is taken only on a run of 16 good frames, and a gap in its frame fails one tick
+// a late lane joins at the first decision at which a good frame of it is ready, and a bad frame
+// of a lane in sync fails that tick alone
 task automatic test_late_gap();
   int skews[NUM_LANES] = '{0, 0, 0, 0, 0, 0, 0, 0};
-  int frame;
-  int stretches;
-  int slips;
+  logic [TICK_W-1:0] first_tick;
   frame_mods_t mods = no_mods();
-  begin_lanes(skews);
-  wait_run();
-  run_ticks(2);
-  stretches = model.n_stretch;
+  outcome_t want;
+  mark_t mark;
+  int frame;
+  int moves[$];
+  int stretches[$];
+  int lates[$];
+
+  // lane 6 falls 3 cycles behind in a frame that fails its CRC, so the frame after it makes the
+  // lane ready two decisions later
+  start_case(skews, first_tick);
   frame = future_frame();
   mods.idle_before = 1;
   mods.gap_word = 5;
   mods.gap_length = 2;
+  mods.crc_flip = 1'b1;
   set_mods(6, frame, mods);
   mods = no_mods();
   mods.crc_flip = 1'b1;
   set_mods(6, frame + 6, mods);
-  wait_slip(6);
-  slips = model.n_slip;
-  run_ticks(19);
-  if (model.n_stretch != stretches) fail("model accepted a lane on a broken run");
-  if (model.in_sync[6]) fail("model has lane 6 in sync");
-  run_ticks(8);
-  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 3)
-    fail("model did not stretch once by 3");
-  expect_delay(6, 1);
-  if (model.n_slip != slips) fail("model slipped a lane after it joined");
+  want = all_pass(first_tick + TICK_W'(frame), 10);
+  slip_out(want, 6, 0, 3);
+  want.stretched[3] = 1'b1;
+  crc_fail(want, 6, 6);
+  read_on(want, 6, 6, 7);
+  stretches.push_back(3);
+  lates.push_back(3);
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, k == 6 ? 1 : 4);
 
-  // the late lane in sync gets a gap in one frame: that tick fails and the lane slips once
-  slips = model.n_slip;
+  // a gap inside a frame of the lane in sync fails that tick with a slip, and the lane is back
+  // by a stretch of 1 two ticks later
+  frame = future_frame();
   mods = no_mods();
   mods.gap_word = 9;
   mods.gap_length = 1;
-  set_mods(6, future_frame(), mods);
-  wait_slip(6);
-  if (model.n_slip != slips + 1) fail("model slipped more than the lane with the gap");
-  run_ticks(24);
-  expect_delay(6, 1);
-  if (model.n_slip != slips + 1) fail("model slipped again");
+  set_mods(6, frame, mods);
+  want = all_pass(first_tick + TICK_W'(frame), 8);
+  slip_out(want, 6, 0, 2);
+  want.stretched[2] = 1'b1;
+  late_reads(want, 0, 2, 3);
+  stretches.delete();
+  lates.delete();
+  stretches.push_back(1);
+  lates.push_back(1);
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, k == 6 ? 1 : 5);
 endtask
 
 // a false word 0 inside a frame on one lane at zero skew costs that lane one tick
@@ -968,32 +1251,46 @@ task automatic test_skip_dead_lane();
   expect_delay(other, 4);
 endtask
 
-// the read-point lane dies and returns every few ticks: one skip, no stretch while it flickers
+// the read-point lane loses one to four whole frames at a time, ten ticks apart. One lost frame
+// costs no tick, because the lane is ready early at the decision two ticks later. Two or more
+// cost a skip, and the lane then joins late by the surplus at the first decision at which it is
+// ready.
 task automatic test_flicker();
   int skews[NUM_LANES];
   int lane = $urandom_range(NUM_LANES - 1, 0);
-  int moves;
-  int stretches;
-  one_latest(skews, lane, 3);
-  begin_lanes(skews);
-  wait_run();
-  run_ticks(3);
-  moves = model.n_move;
-  stretches = model.n_stretch;
-  tx[lane].dead = 1'b1;
-  run_ticks(5);
-  tx[lane].dead = 1'b0;
-  run_ticks(3);
-  repeat (12) begin
-    tx[lane].dead = 1'b1;
-    run_ticks($urandom_range(3, 1));
-    tx[lane].dead = 1'b0;
-    run_ticks($urandom_range(8, 2));
+  int distance = 3;
+  int period = 10;
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int first;
+  int moves[$];
+  int stretches[$];
+  int lates[$];
+  one_latest(skews, lane, distance);
+  start_case(skews, first_tick);
+  first = future_frame();
+  want = all_pass(first_tick + TICK_W'(first), 4 * period + 2);
+  mods.drop_from = 0;
+  for (int lost = 1; lost <= 4; lost++) begin
+    int at = period * (lost - 1);
+    int back = lost == 1 ? at + 3 : (lost < 4 ? at + SKIP_AFTER + 2 : at + SKIP_AFTER + 3);
+    for (int frame = 0; frame < lost; frame++) set_mods(lane, first + at + frame, mods);
+    slip_out(want, lane, at, back);
+    late_reads(want, at, at + SKIP_AFTER, distance);
+    if (lost > 1) begin
+      want.skipped[at+SKIP_AFTER] = 1'b1;
+      want.stretched[back] = 1'b1;
+      moves.push_back(distance);
+      stretches.push_back(distance);
+      lates.push_back(distance);
+    end
   end
-  if (model.n_move != moves + 1) fail($sformatf("model skipped %0d times", model.n_move - moves));
-  if (model.n_stretch != stretches) fail("model stretched for a flickering lane");
-  run_ticks(20);
-  if (model.n_stretch != stretches + 1) fail("model did not take the lane back");
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
   expect_delay(lane, 1);
 endtask
 
@@ -1129,111 +1426,42 @@ task automatic test_realign_gap();
 endtask
 
 // the read-point lane loses one cycle for good, between frames (gap_word 0) or before a word of
-// a frame: it fails that tick, waits late by 1 while its run grows, and a stretch of 1 takes it
-// back, with every tick read
+// a frame. Its frame of the gap tick fails and makes it ready late by 1 at the next decision, so
+// a stretch of 1 takes it back two ticks after the gap, with every tick read.
 task automatic gap_on_read_point(int gap_word);
   int skews[NUM_LANES] = '{2, 5, 2, 1, 3, 2, 0, 0};
-  logic [TICK_W-1:0] first_tick = random_tick();
-  logic [TICK_W-1:0] gap_tick;
-  logic [TICK_W-1:0] pass_tick;
+  logic [TICK_W-1:0] first_tick;
   frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
   int gap_frame;
-  int start;
-  int failures;
-  int slips;
-  int framing;
-  int moves;
-  int stretches;
-  int waits;
-  int lates;
-  int unsigned lane_slips[NUM_LANES];
-  longint limit;
+  int moves[$];
+  int stretches[$];
+  int lates[$];
 
-  start_lanes(skews, first_tick);
-  apply_reset($urandom_range(6, 2));
-  wait_run();
-  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
-
-  // every lane passes
-  start = dut_records.size();
-  failures = model.n_lane_fail;
-  run_ticks(30);
-  if (model.n_lane_fail != failures) fail("model failed a lane before the gap");
-  for (int i = start; i < dut_records.size(); i++)
-    if (dut_records[i].lane_fail != '0)
-      fail($sformatf("lanes %b fail tick %0d before the gap", dut_records[i].lane_fail,
-                     dut_records[i].tick));
-
-  // the frame of the gap tick starts the run even with the gap inside it, because its words stay
-  // in order, so the run reaches 16 at gap tick + 15 and the stretch joins lane 1 at gap tick + 17
+  start_case(skews, first_tick, 30);
   gap_frame = future_frame();
-  gap_tick = first_tick + TICK_W'(gap_frame);
-  pass_tick = gap_tick + TICK_W'(RUN_FULL + 1);
   if (gap_word == 0) mods.idle_before = 1;
   else begin
-    mods.gap_word = gap_word;
+    mods.gap_word   = gap_word;
     mods.gap_length = 1;
   end
   set_mods(1, gap_frame, mods);
+
+  want = all_pass(first_tick + TICK_W'(gap_frame), 8);
+  slip_out(want, 1, 0, 2);
+  want.stretched[2] = 1'b1;
+  late_reads(want, 0, 2, surplus_without(1, skews));
+  read_on(want, 1, 2, 9);
+  stretches.push_back(1);
+  lates.push_back(1);
   $display("gap before word %0d of tick %0d on lane 1, which should pass again from tick %0d",
-           gap_word, gap_tick, pass_tick);
+           gap_word, want.origin, want.origin + TICK_W'(2));
 
-  start = dut_records.size();
-  slips = model.n_slip;
-  framing = model.n_framing;
-  moves = model.n_move;
-  stretches = model.n_stretch;
-  waits = model.wait_runs.size();
-  lates = model.late_sizes.size();
-  lane_slips = dut_slips;
-  limit = cycle + 16 * 60;
-  while (cycle < limit && !(dut_records.size() > start
-                            && signed16(dut_records[$].tick - pass_tick) >= 6))
-    run_ticks(1);
-
-  // one record per tick, lane 1 failing from the gap tick up to the pass tick
-  if (dut_records.size() <= start || signed16(dut_records[start].tick - gap_tick) >= 0
-      || signed16(dut_records[$].tick - gap_tick) < 20)
-    fail($sformatf("no records from before tick %0d to 20 ticks after it", gap_tick), 1'b1);
-  for (int i = start; i < dut_records.size(); i++) begin
-    tick_rec_t record = dut_records[i];
-    bit lane_out = signed16(record.tick - gap_tick) >= 0 && signed16(record.tick - pass_tick) < 0;
-    logic [NUM_LANES-1:0] want_fail = '0;
-    logic [NUM_LANES-1:0] want_out = '0;
-    want_fail[1] = lane_out;
-    want_out[1] = lane_out && record.tick != gap_tick;
-    if (i > start && record.tick != dut_records[i-1].tick + 1'b1)
-      fail($sformatf("record of tick %0d follows tick %0d", record.tick, dut_records[i-1].tick),
-           1'b1);
-    if (record.moved) fail($sformatf("record of tick %0d is moved", record.tick), 1'b1);
-    if (record.stretched != (record.tick == pass_tick))
-      fail($sformatf("record of tick %0d has stretched %b", record.tick, record.stretched), 1'b1);
-    if (record.lane_fail != want_fail || record.out_of_sync != want_out)
-      fail($sformatf("record of tick %0d fails %b, out of sync %b, wanted %b and %b", record.tick,
-                     record.lane_fail, record.out_of_sync, want_fail, want_out), 1'b1);
-  end
-  for (int k = 0; k < NUM_LANES; k++)
-    if (dut_slips[k] - lane_slips[k] != (k == 1 ? 1 : 0))
-      fail($sformatf("lane %0d slipped %0d times", k, dut_slips[k] - lane_slips[k]), 1'b1);
-
-  // the model's view: 15 waits with run lengths 1 to 15, then a stretch of 1
-  if (model.n_slip != slips + 1 || model.n_framing != framing + 1)
-    fail("model did not count one slip and one framing error", 1'b1);
-  if (model.n_move != moves) fail("model skipped a tick", 1'b1);
-  if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != 1)
-    fail("model did not stretch once by 1", 1'b1);
-  if (model.wait_runs.size() != waits + RUN_FULL - 1)
-    fail($sformatf("model let lane 1 wait %0d times", model.wait_runs.size() - waits), 1'b1);
-  else
-    for (int i = 0; i < RUN_FULL - 1; i++)
-      if (model.wait_runs[waits+i] != i + 1)
-        fail($sformatf("model let lane 1 wait with run length %0d at wait %0d",
-                       model.wait_runs[waits+i], i + 1), 1'b1);
-  if (model.late_sizes.size() != lates + RUN_FULL)
-    fail($sformatf("model judged lane 1 late %0d times", model.late_sizes.size() - lates), 1'b1);
-  for (int i = lates; i < model.late_sizes.size(); i++)
-    if (model.late_sizes[i] != 1)
-      fail($sformatf("model judged lane 1 late by %0d", model.late_sizes[i]), 1'b1);
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
   skews[1]++;
   for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
 endtask
@@ -1248,148 +1476,6 @@ task automatic test_gap_read_point_inside();
   foreach (words[i]) gap_on_read_point(words[i]);
 endtask
 
-localparam int NO_TICK = 1 << 20;
-
-// outcome of a case in the receiver's records, worked out from the rules. Lane k fails the ticks
-// origin + fail_from[k] up to origin + pass_from[k] - 1, is in sync at the start of the first of
-// them and slips there once, tick origin + skipped is not read and the tick after it is moved,
-// and tick origin + stretched is the only stretched tick.
-typedef struct {
-  logic [TICK_W-1:0] origin;
-  int fail_from[NUM_LANES];
-  int pass_from[NUM_LANES];
-  int skipped;
-  int stretched;
-  int last;
-} outcome_t;
-
-typedef struct {
-  int records;
-  int unsigned slips[NUM_LANES];
-  int waits;
-  int lates;
-  int moves;
-  int stretches;
-} mark_t;
-
-function automatic outcome_t all_pass(logic [TICK_W-1:0] origin);
-  outcome_t want;
-  want.origin = origin;
-  foreach (want.fail_from[k]) begin
-    want.fail_from[k] = 0;
-    want.pass_from[k] = 0;
-  end
-  want.skipped = NO_TICK;
-  want.stretched = NO_TICK;
-  want.last = 0;
-  return want;
-endfunction
-
-function automatic mark_t mark_now();
-  mark_t mark;
-  mark.records = dut_records.size();
-  mark.slips = dut_slips;
-  mark.waits = model.wait_runs.size();
-  mark.lates = model.late_sizes.size();
-  mark.moves = model.n_move;
-  mark.stretches = model.n_stretch;
-  return mark;
-endfunction
-
-// lanes at the given skews from a random first tick, running with every lane passing
-task automatic start_case(int skews[NUM_LANES], output logic [TICK_W-1:0] first_tick);
-  int latest = 0;
-  int failures;
-  first_tick = random_tick();
-  start_lanes(skews, first_tick);
-  apply_reset($urandom_range(6, 2));
-  wait_run();
-  foreach (skews[k]) if (skews[k] > skews[latest]) latest = k;
-  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[latest] - skews[k]);
-  failures = model.n_lane_fail;
-  run_ticks(4);
-  if (model.n_lane_fail != failures) fail("model failed a lane before the case");
-endtask
-
-// until the model reads row 0 of the given tick
-task automatic run_to_tick(logic [TICK_W-1:0] tick);
-  longint limit = cycle + FRAME_CYCLES * 40;
-  while (!(model.row >= 0 && model.tick_counted == tick) && cycle < limit) run_to_row0();
-  if (model.row < 0 || model.tick_counted != tick)
-    fail($sformatf("the model never read tick %0d", tick));
-endtask
-
-task automatic run_to_last(outcome_t want, mark_t mark);
-  longint limit = cycle + FRAME_CYCLES * (want.last + 48);
-  while (cycle < limit && !(dut_records.size() > mark.records
-                            && signed16(dut_records[$].tick - want.origin) >= want.last))
-    run_ticks(1);
-endtask
-
-function automatic void check_outcome(outcome_t want, mark_t mark);
-  if (dut_records.size() <= mark.records
-      || signed16(dut_records[mark.records].tick - want.origin) >= 0
-      || signed16(dut_records[$].tick - want.origin) < want.last)
-    fail($sformatf("no records from before tick %0d to tick %0d", want.origin,
-                   want.origin + TICK_W'(want.last)), 1'b1);
-  for (int i = mark.records; i < dut_records.size(); i++) begin
-    tick_rec_t record = dut_records[i];
-    int offset = signed16(record.tick - want.origin);
-    logic [NUM_LANES-1:0] want_fail;
-    logic [NUM_LANES-1:0] want_out;
-    for (int k = 0; k < NUM_LANES; k++) begin
-      want_fail[k] = offset >= want.fail_from[k] && offset < want.pass_from[k];
-      want_out[k]  = offset > want.fail_from[k] && offset < want.pass_from[k];
-    end
-    if (i > mark.records
-        && signed16(record.tick - dut_records[i-1].tick) != (offset == want.skipped + 1 ? 2 : 1))
-      fail($sformatf("record of tick %0d follows tick %0d", record.tick, dut_records[i-1].tick),
-           1'b1);
-    if (offset == want.skipped)
-      fail($sformatf("tick %0d was read, not skipped", record.tick), 1'b1);
-    if (record.moved != (offset == want.skipped + 1))
-      fail($sformatf("record of tick %0d has moved %b", record.tick, record.moved), 1'b1);
-    if (record.stretched != (offset == want.stretched))
-      fail($sformatf("record of tick %0d has stretched %b", record.tick, record.stretched), 1'b1);
-    if (record.lane_fail != want_fail || record.out_of_sync != want_out)
-      fail($sformatf("record of tick %0d fails %b, out of sync %b, wanted %b and %b", record.tick,
-                     record.lane_fail, record.out_of_sync, want_fail, want_out), 1'b1);
-  end
-  for (int k = 0; k < NUM_LANES; k++)
-    if (dut_slips[k] - mark.slips[k] != (want.fail_from[k] < want.pass_from[k] ? 1 : 0))
-      fail($sformatf("lane %0d slipped %0d times", k, dut_slips[k] - mark.slips[k]), 1'b1);
-endfunction
-
-function automatic string ints_text(int values[$], int from);
-  string text = "";
-  for (int i = from; i < values.size(); i++) text = {text, $sformatf(" %0d", values[i])};
-  return text;
-endfunction
-
-// the model's moves of the read point since the mark, and its judgements of the late lane: the
-// run lengths it waited with and the lateness of every decision that judged it
-function automatic void check_model(mark_t mark, int move, int stretch, int runs[$], int lates[$]);
-  if (move == 0 && model.n_move != mark.moves) fail("model skipped a tick", 1'b1);
-  if (move > 0 && (model.n_move != mark.moves + 1 || model.move_sizes[$] != move))
-    fail($sformatf("model did not skip once with surplus %0d", move), 1'b1);
-  if (model.n_stretch != mark.stretches + 1 || model.stretch_sizes[$] != stretch)
-    fail($sformatf("model did not stretch once by %0d", stretch), 1'b1);
-  if (ints_text(model.wait_runs, mark.waits) != ints_text(runs, 0))
-    fail($sformatf("model waited with run lengths%s, wanted%s", ints_text(model.wait_runs,
-                   mark.waits), ints_text(runs, 0)), 1'b1);
-  if (ints_text(model.late_sizes, mark.lates) != ints_text(lates, 0))
-    fail($sformatf("model judged lateness%s, wanted%s", ints_text(model.late_sizes, mark.lates),
-                   ints_text(lates, 0)), 1'b1);
-endfunction
-
-// surplus of the held lanes without the given lane at read delay 1
-function automatic int surplus_without(int lane, int skews[NUM_LANES]);
-  int surplus = MAX_READ_DELAY;
-  for (int k = 0; k < NUM_LANES; k++)
-    if (k != lane && skews[lane] - skews[k] < surplus) surplus = skews[lane] - skews[k];
-  return surplus;
-endfunction
-
 // the case of gap_read_point, and lane 1's frames of the gap tick and the next fail their CRC
 task automatic test_gap_read_point_errors();
   int skews[NUM_LANES] = '{2, 5, 2, 1, 3, 2, 0, 0};
@@ -1399,12 +1485,12 @@ task automatic test_gap_read_point_errors();
   mark_t mark;
   int gap_frame;
   int surplus;
-  int runs[$];
+  int moves[$];
+  int stretches[$];
   int lates[$];
 
   start_case(skews, first_tick);
   gap_frame = future_frame();
-  want = all_pass(first_tick + TICK_W'(gap_frame));
   mods.idle_before = 1;
   mods.crc_flip = 1'b1;
   set_mods(1, gap_frame, mods);
@@ -1413,29 +1499,29 @@ task automatic test_gap_read_point_errors();
   set_mods(1, gap_frame + 1, mods);
   surplus = surplus_without(1, skews);
 
-  // lane 1 is not ready at the decisions of gap tick + 1 and + 2, so with the gap tick's own
-  // decision three count and + 3 is skipped. Its run restarts with the frame of + 2, which no
-  // decision judges, and reaches 16 with the frame of + 17, so the stretch takes it back at + 19.
-  want.fail_from[1] = 0;
-  want.pass_from[1] = RUN_FULL + 3;
-  want.skipped = SKIP_AFTER;
-  want.stretched = RUN_FULL + 3;
-  want.last = RUN_FULL + 9;
-  for (int run = 2; run < RUN_FULL; run++) runs.push_back(run);
-  repeat (RUN_FULL - 1) lates.push_back(1 + surplus);
+  // lane 1 is ready at none of the decisions of the gap tick to + 2, so these three count and
+  // + 3 is skipped. Its frame of + 2 comes too late for the decision of + 2, and the frame of + 3
+  // makes it ready late by 1 plus the surplus at + 4.
+  want = all_pass(first_tick + TICK_W'(gap_frame), 11);
+  slip_out(want, 1, 0, SKIP_AFTER + 2);
+  want.skipped[SKIP_AFTER] = 1'b1;
+  want.stretched[SKIP_AFTER+2] = 1'b1;
+  late_reads(want, 0, SKIP_AFTER, surplus);
+  moves.push_back(surplus);
+  stretches.push_back(1 + surplus);
+  lates.push_back(1 + surplus);
   $display("lane 1 fails from tick %0d, tick %0d is skipped and lane 1 passes again from %0d",
-           want.origin, want.origin + TICK_W'(want.skipped),
-           want.origin + TICK_W'(want.pass_from[1]));
+           want.origin, want.origin + TICK_W'(SKIP_AFTER), want.origin + TICK_W'(SKIP_AFTER + 2));
 
   mark = mark_now();
   run_to_last(want, mark);
   check_outcome(want, mark);
-  check_model(mark, surplus, 1 + surplus, runs, lates);
+  check_model(mark, moves, stretches, lates);
   skews[1]++;
   for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
 endtask
 
-// the read-point lane waits late by 1 after a gap and fails a frame every 10 ticks for 60 ticks
+// the read-point lane is late by 1 after a gap and fails a frame every 10 ticks for 60 ticks
 task automatic test_gap_flaky();
   int skews[NUM_LANES] = '{0, 5, 0, 0, 0, 0, 0, 0};
   int period = 10;
@@ -1445,44 +1531,40 @@ task automatic test_gap_flaky();
   outcome_t want;
   mark_t mark;
   int gap_frame;
-  int accepted = -1;
-  int run = 0;
-  int runs[$];
+  int moves[$];
+  int stretches[$];
   int lates[$];
 
   start_case(skews, first_tick);
   gap_frame = future_frame();
-  want = all_pass(first_tick + TICK_W'(gap_frame));
   mods.idle_before = 1;
   set_mods(1, gap_frame, mods);
   mods = no_mods();
   mods.crc_flip = 1'b1;
   for (int i = 1; i <= errors; i++) set_mods(1, gap_frame + period * i, mods);
 
-  // frame j after the gap is judged at the decision of gap tick + j + 1 when it is good, and
-  // the decision after a failed frame counts one without lane 1, which the next wait clears
-  for (int j = 0; accepted < 0; j++) begin
-    run = j > 0 && j % period == 0 && j <= period * errors ? 0 : run + 1;
-    if (run > 0) lates.push_back(1);
-    if (run == RUN_FULL) accepted = j;
-    else if (run > 0) runs.push_back(run);
+  // back by a stretch of 1 two ticks after the gap, then each bad frame fails its own tick
+  want = all_pass(first_tick + TICK_W'(gap_frame), period * errors + 6);
+  slip_out(want, 1, 0, 2);
+  want.stretched[2] = 1'b1;
+  late_reads(want, 0, 2, surplus_without(1, skews));
+  for (int i = 1; i <= errors; i++) begin
+    crc_fail(want, 1, period * i);
+    read_on(want, 1, period * i, period * i + 1);
   end
-  want.fail_from[1] = 0;
-  want.pass_from[1] = accepted + 2;
-  want.stretched = accepted + 2;
-  want.last = accepted + 8;
-  $display("lane 1 fails from tick %0d and passes again from %0d", want.origin,
-           want.origin + TICK_W'(want.pass_from[1]));
+  stretches.push_back(1);
+  lates.push_back(1);
 
   mark = mark_now();
   run_to_last(want, mark);
   check_outcome(want, mark);
-  check_model(mark, 0, 1, runs, lates);
+  check_model(mark, moves, stretches, lates);
   skews[1]++;
   for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
 endtask
 
-// lane 2 waits late after a gap, and the read-point lane dies for good 4 ticks later
+// lane 2 falls behind the read-point lane after a gap, and the old read-point lane dies for good
+// 4 ticks later
 task automatic test_gap_lost_read_point();
   int skews[NUM_LANES] = '{2, 6, 5, 1, 3, 2, 1, 3};
   int gap = 3;
@@ -1493,41 +1575,41 @@ task automatic test_gap_lost_read_point();
   mark_t mark;
   int gap_frame;
   int late;
-  int runs[$];
+  int moves[$];
+  int stretches[$];
   int lates[$];
 
   start_case(skews, first_tick);
   gap_frame = future_frame();
-  want = all_pass(first_tick + TICK_W'(gap_frame));
   late_frame(2, gap_frame, gap);
   mods.drop_from = 0;
   for (int frame = gap_frame + dies; frame < gap_frame + dies + 64; frame++)
     set_mods(1, frame, mods);
   late = gap - (skews[1] - skews[2]);
 
-  // lane 2 waits late from the decision of gap tick + 1 on, which keeps the surplus below 1 once
-  // lane 1 is lost, and the frame of + 15 completes its run
-  want.fail_from[2] = 0;
-  want.pass_from[2] = RUN_FULL + 1;
-  want.fail_from[1] = dies;
-  want.pass_from[1] = NO_TICK;
-  want.stretched = RUN_FULL + 1;
-  want.last = RUN_FULL + 7;
-  for (int run = 1; run < RUN_FULL; run++) runs.push_back(run);
-  repeat (RUN_FULL) lates.push_back(late);
+  // lane 2 joins by a stretch two ticks after the gap and is the read-point lane when lane 1 dies,
+  // so that loss moves nothing
+  want = all_pass(first_tick + TICK_W'(gap_frame), 10);
+  slip_out(want, 2, 0, 2);
+  slip_out(want, 1, dies, NO_TICK);
+  want.stretched[2] = 1'b1;
+  read_on(want, 1, 0, 2);
+  read_on(want, 2, 2, 11);
+  stretches.push_back(late);
+  lates.push_back(late);
   $display("lane 2 fails from tick %0d and passes again from %0d, lane 1 fails from %0d",
-           want.origin, want.origin + TICK_W'(want.pass_from[2]), want.origin + TICK_W'(dies));
+           want.origin, want.origin + TICK_W'(2), want.origin + TICK_W'(dies));
 
   mark = mark_now();
   run_to_last(want, mark);
   check_outcome(want, mark);
-  check_model(mark, 0, late, runs, lates);
+  check_model(mark, moves, stretches, lates);
   skews[2] += gap;
   for (int k = 0; k < NUM_LANES; k++) if (k != 1) expect_delay(k, 1 + skews[2] - skews[k]);
   expect_out(1);
 endtask
 
-// the case of gap_read_point, and lane 1 is disabled for three ticks while it waits
+// the case of gap_read_point, and lane 1 is disabled for three ticks read before it is judged
 task automatic test_gap_enable_toggle();
   int skews[NUM_LANES] = '{2, 5, 2, 1, 3, 2, 0, 0};
   logic [TICK_W-1:0] first_tick;
@@ -1536,37 +1618,33 @@ task automatic test_gap_enable_toggle();
   mark_t mark;
   int gap_frame;
   int surplus;
-  int runs[$];
+  int moves[$];
+  int stretches[$];
   int lates[$];
 
   start_case(skews, first_tick);
   gap_frame = future_frame();
-  want = all_pass(first_tick + TICK_W'(gap_frame));
   mods.idle_before = 1;
   set_mods(1, gap_frame, mods);
   surplus = surplus_without(1, skews);
 
-  // lane 1 waits at the decision of gap tick + 1 and is disabled in + 3, + 4 and + 6. The
-  // decisions of + 2 to + 4 do not judge it, so they count and + 5 is skipped. From the decision
-  // of + 7 it waits late by 1 plus the surplus, on a run that kept counting while it was
-  // disabled and reaches 16 with the frame of + 15.
-  want.fail_from[1] = 0;
-  want.pass_from[1] = RUN_FULL + 1;
-  want.skipped = 2 + SKIP_AFTER;
-  want.stretched = RUN_FULL + 1;
-  want.last = RUN_FULL + 7;
-  runs.push_back(1);
-  lates.push_back(1);
-  for (int run = 7; run <= RUN_FULL; run++) begin
-    if (run < RUN_FULL) runs.push_back(run);
-    lates.push_back(1 + surplus);
-  end
+  // lane 1 is disabled in gap tick + 1, + 2 and + 4, so the decisions of the gap tick to + 2 count
+  // and + 3 is skipped. Enabled again from + 5, it is ready late by 1 plus the surplus at the
+  // decision of + 5.
+  want = all_pass(first_tick + TICK_W'(gap_frame), 12);
+  slip_out(want, 1, 0, 1);
+  out_of_sync(want, 1, 1, SKIP_AFTER + 3);
+  want.skipped[SKIP_AFTER] = 1'b1;
+  want.stretched[SKIP_AFTER+3] = 1'b1;
+  late_reads(want, 0, SKIP_AFTER, surplus);
+  moves.push_back(surplus);
+  stretches.push_back(1 + surplus);
+  lates.push_back(1 + surplus);
   $display("lane 1 fails from tick %0d, tick %0d is skipped and lane 1 passes again from %0d",
-           want.origin, want.origin + TICK_W'(want.skipped),
-           want.origin + TICK_W'(want.pass_from[1]));
+           want.origin, want.origin + TICK_W'(SKIP_AFTER), want.origin + TICK_W'(SKIP_AFTER + 3));
 
   mark = mark_now();
-  run_to_tick(want.origin + TICK_W'(2));
+  run_to_tick(want.origin);
   to_mid_tick();
   ctrl_rx_lane_en[1] = 1'b0;
   run_ticks(3);
@@ -1574,9 +1652,138 @@ task automatic test_gap_enable_toggle();
   ctrl_rx_lane_en[1] = 1'b1;
   run_to_last(want, mark);
   check_outcome(want, mark);
-  check_model(mark, surplus, 1 + surplus, runs, lates);
+  check_model(mark, moves, stretches, lates);
   skews[1]++;
   for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
+endtask
+
+// lane 1 is 6 cycles behind every other lane, so the others could take a surplus of 6
+localparam int WIDE_SKEWS[NUM_LANES] = '{0, 7, 1, 0, 1, 1, 0, 1};
+
+// lane 1 leaves one idle cycle before its word 0 and goes on one cycle later
+task automatic test_gap_read_point_wide();
+  int skews[NUM_LANES] = WIDE_SKEWS;
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int gap_frame;
+  int moves[$];
+  int stretches[$];
+  int lates[$];
+
+  start_case(skews, first_tick, 30);
+  gap_frame = future_frame();
+  mods.idle_before = 1;
+  set_mods(1, gap_frame, mods);
+
+  want = all_pass(first_tick + TICK_W'(gap_frame), 12);
+  slip_out(want, 1, 0, 2);
+  want.stretched[2] = 1'b1;
+  late_reads(want, 0, 2, surplus_without(1, skews));
+  read_on(want, 1, 2, 13);
+  stretches.push_back(1);
+  lates.push_back(1);
+
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+  skews[1]++;
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
+endtask
+
+// the gap of gap_read_point_wide, and one frame in ten of lane 1 fails its CRC from the gap tick
+// plus first_error on
+task automatic gap_then_bad_frames(int first_error);
+  int skews[NUM_LANES] = WIDE_SKEWS;
+  int period = 10;
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int gap_frame;
+  int back;
+  int moves[$];
+  int stretches[$];
+  int lates[$];
+
+  start_case(skews, first_tick, 30);
+  gap_frame = future_frame();
+  mods.idle_before = 1;
+  set_mods(1, gap_frame, mods);
+
+  // a bad frame of the gap tick leaves lane 1 unready at the next decision, which delays its
+  // return by a tick. A bad frame of the tick after comes after that decision and costs nothing.
+  back = first_error == 0 ? 3 : 2;
+  want = all_pass(first_tick + TICK_W'(gap_frame), 45);
+  slip_out(want, 1, 0, back);
+  want.stretched[back] = 1'b1;
+  late_reads(want, 0, back, surplus_without(1, skews));
+  read_on(want, 1, back, want.last + 1);
+  for (int error = first_error; error <= want.last; error += period) begin
+    mods = no_mods();
+    mods.idle_before = error == 0 ? 1 : 0;
+    mods.crc_flip = 1'b1;
+    set_mods(1, gap_frame + error, mods);
+    if (error >= back) crc_fail(want, 1, error);
+  end
+  stretches.push_back(1);
+  lates.push_back(1);
+  $display("lane 1 fails its CRC from tick %0d on, every %0d ticks, and passes again from %0d",
+           want.origin + TICK_W'(first_error), period, want.origin + TICK_W'(back));
+
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+  skews[1]++;
+  for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[1] - skews[k]);
+endtask
+
+task automatic test_gap_read_point_flaky();
+  gap_then_bad_frames(0);
+  gap_then_bad_frames(1);
+endtask
+
+// lanes 2 and 5 share the latest phase. Lane 5 leaves one idle cycle before a word 0 and goes on
+// one cycle later, and lane 2 stops for good four ticks after that.
+task automatic test_gap_then_lost();
+  int skews[NUM_LANES] = '{0, 1, 6, 0, 1, 6, 1, 0};
+  int dies = 4;
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int gap_frame;
+  int moves[$];
+  int stretches[$];
+  int lates[$];
+
+  start_case(skews, first_tick);
+  gap_frame = future_frame();
+  late_frame(5, gap_frame, 1);
+  mods.drop_from = 0;
+  for (int frame = gap_frame + dies; frame < gap_frame + dies + 64; frame++)
+    set_mods(2, frame, mods);
+
+  // lane 5 joins by a stretch of 1 and is the read-point lane when lane 2 stops
+  want = all_pass(first_tick + TICK_W'(gap_frame), 12);
+  slip_out(want, 5, 0, 2);
+  slip_out(want, 2, dies, NO_TICK);
+  want.stretched[2] = 1'b1;
+  read_on(want, 2, 0, 2);
+  read_on(want, 5, 2, 13);
+  stretches.push_back(1);
+  lates.push_back(1);
+
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+  skews[5]++;
+  for (int k = 0; k < NUM_LANES; k++) if (k != 2) expect_delay(k, 1 + skews[5] - skews[k]);
+  expect_out(2);
 endtask
 
 task automatic run_test(string name);
@@ -1624,6 +1831,9 @@ task automatic run_test(string name);
     "gap_flaky": test_gap_flaky();
     "gap_lost_read_point": test_gap_lost_read_point();
     "gap_enable_toggle": test_gap_enable_toggle();
+    "gap_read_point_wide": test_gap_read_point_wide();
+    "gap_read_point_flaky": test_gap_read_point_flaky();
+    "gap_then_lost": test_gap_then_lost();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -233,12 +233,15 @@ reasons given, and stand in the README's known issues.
 Read-point lane after a gap
 ---------------------------
 
-A case found after the receiver was built showed that a late lane waiting for
-its run length did not bound the skip (RG-1). The changed rules (specification,
-Moves of the read point, rules 3 and 5) were reviewed before their RTL by a
-reviewer who had no part in them and got only the requirements and the
-receiver sections of the specification (RG-2 to RG-5). Two findings were not
-taken, for the reasons given, and stand in the README's known issues.
+Cases found after the receiver was built showed that a late lane waiting for a
+run length of 16 did not bound the skip (RG-1), and then that such a lane kept
+the read point on its old phase for 17 ticks, or for as long as its frames
+failed now and then (RG-6). Each change of the rules (specification, Moves of
+the read point) was reviewed before its RTL by a reviewer who had no part in
+it and got only the requirements and the receiver sections of the
+specification (RG-2 to RG-5 for the first change, RG-7 to RG-11 for the
+second). The findings that were not taken stand in the README's known issues
+with their reasons.
 
 .. list-table::
    :header-rows: 1
@@ -256,9 +259,9 @@ taken, for the reasons given, and stand in the README's known issues.
        skipped although every lane delivered it, and the lane, then late by 3,
        fails 16 ticks.
      - serious
-     - The surplus also takes −o of every late lane that waits, so a decision
-       with a waiting lane resets the count. The lane joins by a stretch of 1
-       when its run length reaches 16.
+     - A late lane whose lateness is allowed is accepted at the first decision
+       at which it is ready, so it joins at row 0 of T + 2 by a stretch of 1,
+       and that decision counts no surplus.
      - top ``read_point_gap``, rx ``gap_read_point``
    * - RG-2
      - In the case of RG-1, a burst also breaks the lane's frames T and T + 1.
@@ -267,35 +270,104 @@ taken, for the reasons given, and stand in the README's known issues.
      - serious
      - None. A lane without a good frame gives no phase to trust, and three
        decisions without it are the rule that lets the read point leave a lost
-       lane. Keeping a waiting state through failed frames would need a
-       phase check on frames that fail. The specification and the README state
-       the case.
+       lane. Keeping a lane in view through failed frames would need a phase
+       check on frames that fail. The specification and the README state the
+       case.
      - rx ``gap_read_point_errors`` (the model follows the stated rule)
    * - RG-3
-     - A waiting lane that fails a frame every few ticks never reaches a run
+     - A late lane that fails a frame every few ticks never reaches a run
        length of 16, so the read point stays late against the lanes in sync
        for as long as that goes on.
      - minor
-     - None. The frames meet the latency from the waiting lane's words, which
-       arrive last, and a shorter run length would allow more stretches. The
-       README states it.
-     - rx ``gap_flaky`` (the model follows the stated rule)
+     - Late lanes no longer wait for a run length (RG-6). After it joins, a
+       frame of the lane whose CRC fails costs that tick only.
+     - rx ``gap_flaky``, top ``read_point_gap_errors``
    * - RG-4
      - The timing exceptions and the skip after a lost read-point lane did not
-       allow for a lane that waits.
+       allow for a late lane.
      - minor
-     - The exceptions run up to the skip or stretch that follows a failure of
-       the read-point lane, and the skip needs no waiting lane.
+     - The exceptions run up to the move of the read point or the return of
+       the lane, and the skip after a lost read-point lane needs no lane to
+       join at the three decisions.
      - rx ``gap_read_point``, ``read_point_dies``,
        ``gap_lost_read_point``
    * - RG-5
-     - A waiting lane that software disables and enables again every few ticks
-       gives a skip and a stretch each time, against the limit of one stretch
-       per 17 ticks.
+     - A late lane that software disables and enables again every few ticks
+       gives a skip and a stretch each time.
      - minor
-     - The limit is stated for lanes that stay enabled. The run length counts
-       while a lane is disabled, which the README lists.
+     - None. Each skip follows three decisions without the lane, as for a lane
+       lost for good, and each stretch costs no frame. The README states the
+       cost of toggling the enable of the read-point lane.
      - rx ``lane_enable``, ``gap_enable_toggle``
+   * - RG-6
+     - After the fix of RG-1 the late lane of RG-1 waits 16 decisions, so it
+       fails 17 ticks and the read point stays on its old phase. With the
+       other lanes at skews 0 and 1 and the read-point lane moving from 7 to
+       8, the 17 frames start 28 to 29 cycles after the words used. When one
+       frame in ten of the lane fails, it never returns, and a lane that waits
+       while the read-point lane is lost keeps 13 frames late.
+     - serious
+     - The run length is gone. Every late lane whose lateness is allowed is
+       accepted at the decision at which it is ready.
+     - top ``read_point_gap_wide``, ``read_point_gap_errors``,
+       ``read_point_gap_lost``, rx ``gap_read_point_wide``,
+       ``gap_read_point_flaky``, ``gap_then_lost``
+   * - RG-7
+     - Every lane in sync is at read delay 1 (all skews equal), and one idle
+       cycle on every lane before word 0 of tick T makes every read of T fail.
+       No lane is held at the decisions of T and T + 1, and at T + 1 every
+       lane is ready and late by 1, so the aligner returns to idle, and
+       start-up first reads T + 4. Ticks T + 2 and T + 3 get no frame, where a
+       stretch of 1 would have lost none.
+     - serious
+     - None. With no lane held the specification returns to start-up, which
+       takes the largest agreeing set whatever the lanes' tick numbers.
+       Taking the ready lanes by rules 1 to 6 instead is a new rule for a run
+       with no lane held, which changes every restart case, and is not part of
+       this change. The README states the cost.
+     - top ``review_gap_all``
+   * - RG-8
+     - After a gap before word 0 of T on the read-point lane, a bit error in
+       the word index of word 3 of its frame of T + 1 is a break before the
+       decision of T + 1, and the frame of T + 1 is not good. The lane is
+       ready at neither decision, so T + 3 is skipped.
+     - serious
+     - None. A break after the good frame leaves the lane's phase unknown,
+       and a stretch for it could move the read point onto a lane that does
+       not join. The specification now states which failures after a gap
+       lead to a skip, and the README lists the case with RG-2.
+     - top ``review_gap_index``
+   * - RG-9
+     - The prose after the rules claimed a skip after a lost read-point lane
+       even when a searching lane joins meanwhile, frames late by the surplus
+       when the gapped lane is held with a fill of 0, and timing exceptions
+       that end only at a skip or a stretch, which a lane returning at its
+       old phase never brings.
+     - minor
+     - The specification states the conditions, the lateness as the smallest
+       read delay of the other lanes in sync less one, and exceptions that
+       end at the move of the read point or the return of the lane.
+     - rx ``gap_read_point_inside``, ``read_point_dies``
+   * - RG-10
+     - The read-point lane misses tick T and returns at its old phase, and
+       every transmitter's tick number jumps at T + 2. No lane is judged at
+       the decision of T + 2, which adopts the new number, so it counts the
+       third surplus and T + 3 is skipped.
+     - minor
+     - None. The adoption and the failure of the read-point lane must come
+       within two ticks of each other, and the cost is one frame. The README
+       states it.
+     - top ``review_gap_adopt``
+   * - RG-11
+     - The frames of the ticks that a gapped read-point lane fails start up to
+       7 cycles late against the lanes that delivered them (up to 29 cycles
+       from their last word), above the 24 cycles of the requirements.
+     - minor
+     - None. The lateness shows only after row 0 of T has been read, and the
+       read point cannot move back for a tick already started. The README
+       lists the miss with its bound.
+     - top ``read_point_gap_wide`` (the latency of every frame from the words
+       used)
 
 Candidate classifier
 --------------------

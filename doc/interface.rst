@@ -437,20 +437,20 @@ costs no frame.
 A lane that returns later than before, such as the read-point lane after a gap
 that its transmitter cannot make up, is late. When the gap delays its words of
 tick T past their read, its frame of T makes it ready at the decision of T + 1,
-and it joins by a stretch at row 0 of T + 2. It fails T and T + 1, and when it
-was the read-point lane the frames of T and T + 1 are late against the lanes
-that delivered them, by the smallest read delay of the other lanes in sync less
-one. When its frame of T fails, it is ready one decision later with its frame
-of T + 1. A frame of T + 1 that fails only at its word 15 (its CRC or lane ID)
-delays nothing, because the break comes after the decision of T + 1. When the
-read-point lane is ready at neither the decision of T + 1 nor that of T + 2,
-for example when its frames of T and T + 1 both fail, or when its frame of T + 1
-breaks the word order before cycle t_{T+1} − 2, and every other lane in sync
-has a read delay of 2 or more, the decisions of T, T + 1 and T + 2 count as
-three with surplus. Tick T + 3 is then skipped as for a lane lost for good, and
-the lane joins by a stretch at the next decision at which it is ready. A lane
-that has joined again fails only the ticks whose frames fail, as for any lane
-in sync.
+and when its lateness is allowed it joins by a stretch at row 0 of T + 2. It
+fails T and T + 1, and when it was the read-point lane the frames of T and
+T + 1 are late against the lanes that delivered them, by the smallest read
+delay of the other lanes in sync less one. When its frame of T fails, it is
+ready one decision later with its frame of T + 1. A frame of T + 1 that fails
+only at its word 15 (its CRC or lane ID) delays nothing, because the break
+comes after the decision of T + 1. When the read-point lane is ready at neither
+the decision of T + 1 nor that of T + 2, for example when its frames of T and
+T + 1 both fail, or when its frame of T + 1 breaks the word order before cycle
+t_{T+1} − 2, and every other lane in sync has a read delay of 2 or more, the
+decisions of T, T + 1 and T + 2 count as three with surplus. Tick T + 3 is then
+skipped as for a lane lost for good, and the lane joins by a stretch at the
+next decision at which it is ready. A lane that has joined again fails only the
+ticks whose frames fail, as for any lane in sync.
 
 Realign and lane enables
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -108,14 +108,13 @@ per cycle, with a tick record at the end of every tick. It holds one lane unit
 per lane and one aligner.
 
 Each lane unit (``wv_lane_rx``) contains the input register, the CRC engine,
-the write-side frame checker, a tracker of the newest word 0, the run-length
-counter, the deskew FIFO (``wv_deskew_fifo``) and the read-side checks. The
-aligner (``wv_aligner``) owns the read point. It runs the row counter, judges
-the searching lanes, decides joins, stretches and skips, and forms the
-verdicts, events and tick record. The start-up selection (``wv_align_startup``)
-and the tick-number vote (``wv_tick_vote``) are modules of their own inside it.
-The rows and the spy words leave through one output register in
-``wv_link_rx``.
+the write-side frame checker, a tracker of the newest word 0, the deskew FIFO
+(``wv_deskew_fifo``) and the read-side checks. The aligner (``wv_aligner``)
+owns the read point. It runs the row counter, judges the searching lanes,
+decides joins, stretches and skips, and forms the verdicts, events and tick
+record. The start-up selection (``wv_align_startup``) and the tick-number vote
+(``wv_tick_vote``) are modules of their own inside it. The rows and the spy
+words leave through one output register in ``wv_link_rx``.
 
 Write side
 ~~~~~~~~~~

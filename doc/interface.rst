@@ -347,6 +347,12 @@ reset. Any other word is a break. A word 15 that completes a frame in order is
 also a break when the frame is not good, that is when its CRC or its lane ID is
 wrong. A word 0 that is a break starts a new frame.
 
+The run length of a lane counts its good frames in a row. A good frame whose
+word 15 arrives exactly 16 cycles after word 15 of the lane's previous good
+frame, and whose tick number is one higher modulo 2^16, adds one, up to 16. Any
+other good frame sets the run length to 1, and a break sets it to 0. The run
+length counts whether or not the lane is enabled or in sync.
+
 The decision of tick T is made in cycle t_T + 2, in which row 15 of T is read.
 Let t' be t of the previous tick read, or t_T − 16 for the first tick after
 start-up. At the decision of T a searching lane is ready when its newest good
@@ -372,7 +378,11 @@ it slips at row 15. A lane stays in sync when it is held and does not slip in
 T. The held lanes bound the decision, so that the read of row 15 does not enter
 it. Only ready lanes enabled in T + 1 are judged, and none at the decision of a
 tick with an adopted tick number, because their frames may carry the numbering
-from before the adoption. The fill n of a held lane is the number of its words
+from before the adoption. A lane is due at the start of a tick when it is in
+sync at that start or is to join at its row 0, as a member of the start-up set
+enabled in cycle r − 1 for the first tick read, or as a lane that the decision
+before lets join. Only ticks read since the aligner last entered run count for
+rule 3. The fill n of a held lane is the number of its words
 that were written to the FIFO before cycle t_T + 2 and not read before it, the
 word of row 15 included. For a lane without gaps n equals its read delay.
 
@@ -384,7 +394,10 @@ When at least one lane is held, the decision is made as follows.
 2. Every out-of-range lane, and every late lane whose lateness is not allowed,
    is refused. ``SKEW_ERR`` of the lane counts one, and the lane stays out of
    sync.
-3. Every late lane whose lateness is allowed is accepted.
+3. A late lane whose lateness is allowed is accepted when it was due at the
+   start of T or of one of the two ticks read before T, or when the run length
+   of the frame that made it ready is 16. Otherwise the lane waits. It stays
+   out of sync without a count and is judged again at the next decision.
 4. When a late lane is accepted, the read point is stretched by the largest
    accepted lateness d. Row 0 of T + 1 is read in cycle r_T + 16 + d instead
    of r_T + 16, and t_{T+1} is t_T + 16 + d. The accepted lanes and the early
@@ -405,10 +418,18 @@ When at least one lane is held, the decision is made as follows.
    frame of T + 2 carries the moved flag.
 6. Otherwise the early lanes join at row 0 of T + 1, read in cycle r_T + 16.
 
-When no lane is held and some lane that is enabled in T + 1 is ready, the
-aligner returns to idle from cycle t_T + 3, as after a realign during T, and
-start-up takes the largest agreeing set again. When no lane is held and no such
-lane is ready, the read point stays, every lane fails and all towers are zero.
+When no lane is held, the ready lanes that are enabled in T + 1 are judged
+against each other alone. Rule 1 then has only the early lanes to bound a
+lateness, and rule 3 accepts every late lane whose lateness is allowed, because
+no lane in sync can lose by the stretch. When at least as many of these lanes
+join, as early or accepted lanes, as are refused, the decision is made by rules
+2 and 4 to 6. The refused lanes count ``SKEW_ERR``, the others join at row 0 of
+T + 1, after a stretch when a late lane is accepted, and rule 5 never skips,
+because no lane is held. When more of them are refused than join, the aligner
+returns to idle from cycle t_T + 3, as after a realign during T, start-up takes
+the largest agreeing set again, and no ``SKEW_ERR`` is counted. When no lane is
+held and no such lane is ready, the read point stays, every lane fails and all
+towers are zero.
 
 The newest word 0 of a lane at a row 0 read in cycle r is the newest word 0 in
 order (one that follows a word 15, a break or reset) that arrived by cycle
@@ -448,9 +469,26 @@ the decision of T + 1 nor that of T + 2, for example when its frames of T and
 T + 1 both fail, or when its frame of T + 1 breaks the word order before cycle
 t_{T+1} − 2, and every other lane in sync has a read delay of 2 or more, the
 decisions of T, T + 1 and T + 2 count as three with surplus. Tick T + 3 is then
-skipped as for a lane lost for good, and the lane joins by a stretch at the
-next decision at which it is ready. A lane that has joined again fails only the
-ticks whose frames fail, as for any lane in sync.
+skipped as for a lane lost for good. The lane was then due at the start of
+none of the ticks that rule 3 looks at, so while a lane is held it joins by a
+stretch only at the first decision at which its run length is 16. A lane that has joined again fails
+only the ticks whose frames fail, as for any lane in sync.
+
+When every lane in sync fails a read of rows 0 to 14 of tick T, for example
+after a gap common to all lanes at read delay 1, no lane is held at the
+decision of T and the read point stays. The lanes whose frames of T are good are ready at the decision of
+T + 1 and join at row 0 of T + 2, after a stretch by the largest lateness when
+they came back later. Every lane fails T and T + 1 and no tick is lost.
+
+While a lane is held, a late lane that was due at the start of none of the
+ticks of rule 3 joins only with a run length of 16. A lane that is lost until
+the read point has moved away from it, and then returns every few ticks,
+therefore moves the read point later at most once per 17 ticks. A lane whose
+phase alternates, later after a gap and earlier after a broken frame, can
+still move it at every gap, and each move back earlier then costs a skip.
+Because the run length also counts while a lane is disabled, a lane that is
+enabled again is judged on the frames it sent meanwhile, and a late one joins
+at once when they were good.
 
 Realign and lane enables
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -16,6 +16,7 @@ module wv_aligner
     input logic [NUM_LANES-1:0][TICK_W-1:0] lane_align_head_tick_s2,
     input logic [NUM_LANES-1:0][TICK_W-1:0] lane_align_end_tick_s2,
     input logic [NUM_LANES-1:0][ END_W-1:0] lane_align_end_age_s2,
+    input logic [NUM_LANES-1:0]             lane_align_run_full_s2,
     input logic [NUM_LANES-1:0]             lane_align_zero_s1,
     input logic [NUM_LANES-1:0][ AGE_W-1:0] lane_align_zero_age_s2,
     input logic [NUM_LANES-1:0][FILL_W-1:0] lane_align_fill_s2,
@@ -57,6 +58,7 @@ module wv_aligner
     logic early;
     logic late;
     logic distant;
+    logic run_full;
     logic [GAP_W-1:0] distance;
   } lane_class_t;
 
@@ -123,6 +125,10 @@ module wv_aligner
   logic         [   NUM_LANES-1:0]                ready_s2;
   logic         [   NUM_LANES-1:0]                refuse_s2;
   logic         [   NUM_LANES-1:0]                accept_s2;
+  logic         [   NUM_LANES-1:0]                sync_back1_s2;
+  logic         [   NUM_LANES-1:0]                sync_back2_s2;
+  logic         [   NUM_LANES-1:0]                recent_s2;
+  logic         [   NUM_LANES-1:0]                run_full_s2;
   logic         [   DISTANCES-1:0][NUM_LANES-1:0] late_blocks_s2;
   logic         [   DISTANCES-1:0][NUM_LANES-1:0] skip_blocks_s2;
   logic         [   DISTANCES-1:0]                late_allowed_s2;
@@ -189,7 +195,7 @@ module wv_aligner
             crc: in_sync_s2[lane] && !place_bad_s2[lane] && lane_align_crc_bad_s2[lane],
             framing: in_sync_s2[lane] && framing_bad_s2[lane],
             slip: slip_s2[lane],
-            skew: refuse_s2[lane] && !realign_s2
+            skew: refuse_s2[lane] && !restart_s2 && !realign_s2
         };
   end
 
@@ -238,6 +244,7 @@ module wv_aligner
       class_next_s2[lane].early = known && (offset >= -offset_t'(LATE_MAX)) && (offset <= 0);
       class_next_s2[lane].late = known && (offset >= 1) && (offset <= offset_t'(LATE_MAX));
       class_next_s2[lane].distant = !class_next_s2[lane].early && !class_next_s2[lane].late;
+      class_next_s2[lane].run_full = lane_align_run_full_s2[lane];
       class_next_s2[lane].distance = class_next_s2[lane].late ? GAP_W'(offset) : GAP_W'(-offset);
     end
 
@@ -267,7 +274,8 @@ module wv_aligner
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ready
     assign early_s2[lane] = ready_s2[lane] && ctrl_rx_lane_en[lane] && class_s2[lane].early;
-    assign late_s2[lane]  = ready_s2[lane] && ctrl_rx_lane_en[lane] && class_s2[lane].late;
+    assign late_s2[lane] = ready_s2[lane] && ctrl_rx_lane_en[lane] && class_s2[lane].late;
+    assign run_full_s2[lane] = class_s2[lane].run_full;
   end
 
   // bounds of a stretch by each lateness and of a skip by each surplus
@@ -292,15 +300,35 @@ module wv_aligner
     assign skip_allowed_s2[distance] = !(|skip_blocks_s2[distance]);
   end
 
+  // lanes due at the start of the last two ticks read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_back1_s2 <= '0;
+      sync_back2_s2 <= '0;
+    end else if (!run_s2) begin
+      sync_back1_s2 <= '0;
+      sync_back2_s2 <= '0;
+    end else if (last_row_s2) begin
+      sync_back1_s2 <= in_sync_s2 | join_mask_s2;
+      sync_back2_s2 <= sync_back1_s2;
+    end
+  end
+
+  assign recent_s2 = join_mask_s2 | sync_back1_s2 | sync_back2_s2;
+
   // refused and accepted lanes, and the largest accepted lateness
+  // With a lane held, a late lane that was due in none of the last three ticks needs a run of 16
+  // good frames, so a lane that fails every few ticks cannot keep pulling the read point.
   always_comb begin
     accepted_at_s2 = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic allowed;
+      logic trusted;
       allowed = late_allowed_s2[class_s2[lane].distance[$clog2(DISTANCES)-1:0]];
-      refuse_s2[lane] = any_held_s2 && ready_s2[lane] && ctrl_rx_lane_en[lane] &&
+      trusted = recent_s2[lane] || run_full_s2[lane] || !any_held_s2;
+      refuse_s2[lane] = ready_s2[lane] && ctrl_rx_lane_en[lane] &&
           (class_s2[lane].distant || (class_s2[lane].late && !allowed));
-      accept_s2[lane] = any_held_s2 && late_s2[lane] && allowed;
+      accept_s2[lane] = late_s2[lane] && allowed && trusted;
       if (accept_s2[lane]) begin
         accepted_at_s2[class_s2[lane].distance[$clog2(DISTANCES)-1:0]] = 1'b1;
       end
@@ -334,8 +362,8 @@ module wv_aligner
     end
   end
 
-  // back to start-up when no lane is held and some lane is ready
-  assign restart_s2 = !any_held_s2 && ((ready_s2 & ctrl_rx_lane_en) != '0);
+  // back to start-up when no lane is held and more ready lanes are refused than join
+  assign restart_s2 = !any_held_s2 && ($countones(refuse_s2) > $countones(early_s2 | accept_s2));
   assign stop_s2 = realign_s2 || restart_s2;
   assign join_set_s2 = early_s2 | accept_s2;
 
@@ -491,7 +519,7 @@ module wv_aligner
       join_mask_s2   <= '0;
       reload_mask_s2 <= '0;
     end else if (!run_s2) begin
-      join_mask_s2   <= '0;
+      join_mask_s2   <= startup_set_s2 & ctrl_rx_lane_en;
       reload_mask_s2 <= '0;
     end else if (last_row_s2) begin
       join_mask_s2   <= join_set_s2;

@@ -18,6 +18,7 @@ module wv_lane_rx
     output logic [TICK_W-1:0] lane_align_head_tick_s2,
     output logic [TICK_W-1:0] lane_align_end_tick_s2,
     output logic [ END_W-1:0] lane_align_end_age_s2,
+    output logic              lane_align_run_full_s2,
     output logic              lane_align_zero_s1,
     output logic [ AGE_W-1:0] lane_align_zero_age_s2,
 
@@ -46,7 +47,10 @@ module wv_lane_rx
   localparam logic [ROW_W-1:0] LANE_ID_ROW = ROW_W'(SB_LANE_ID);
   localparam logic [ROW_W-1:0] CRC_FIRST_ROW = ROW_W'(SB_CRC_FIRST);
   localparam logic [ROW_W-1:0] LAST_ROW = '1;
+  localparam int unsigned RUN_W = $clog2(NUM_ROWS + 1);
+  localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(NUM_ROWS);
   localparam logic [END_W-1:0] END_NONE = '1;
+  localparam logic [END_W-1:0] END_NEXT = END_W'(NUM_ROWS - 1);
 
   logic                        valid_s1;
   lane_word_t                  word_s1;
@@ -69,6 +73,8 @@ module wv_lane_rx
   logic                        order_ok_s1;
   logic                        lane_id_ok_s1;
   logic                        zero_s1;
+  logic                        tick_follows_s2;
+  logic       [     RUN_W-1:0] run_s2;
 
   logic       [     PTR_W-1:0] fifo_wptr_s1;
   logic       [     PTR_W-1:0] zero_ptr_s2;
@@ -177,7 +183,13 @@ module wv_lane_rx
     end
   end
 
-  // newest good frame, one cycle after its event
+  // newest good frame, one cycle after its event, and the run of good frames in a row
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      tick_follows_s2 <= lane_align_head_tick_s2 == (lane_align_end_tick_s2 + TICK_W'(1));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (lane_align_frame_good_s2) begin
       lane_align_end_tick_s2 <= lane_align_head_tick_s2;
@@ -193,6 +205,22 @@ module wv_lane_rx
       lane_align_end_age_s2 <= lane_align_end_age_s2 + END_W'(1);
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_s2 <= '0;
+    end else if (lane_align_frame_good_s2) begin
+      if ((lane_align_end_age_s2 == END_NEXT) && tick_follows_s2) begin
+        run_s2 <= (run_s2 == RUN_FULL) ? RUN_FULL : run_s2 + RUN_W'(1);
+      end else begin
+        run_s2 <= RUN_W'(1);
+      end
+    end else if (lane_align_break_s2) begin
+      run_s2 <= '0;
+    end
+  end
+
+  assign lane_align_run_full_s2 = run_s2 == RUN_FULL;
 
   // newest word 0 in order, so an index corrupted to 0 is never a read position
   assign zero_s1 = valid_s1 && (index_s1 == '0) && zero_allowed_s1;

@@ -33,6 +33,7 @@ module wv_link_rx
   logic       [NUM_LANES-1:0][TICK_W-1:0] lane_align_head_tick_s2;
   logic       [NUM_LANES-1:0][TICK_W-1:0] lane_align_end_tick_s2;
   logic       [NUM_LANES-1:0][ END_W-1:0] lane_align_end_age_s2;
+  logic       [NUM_LANES-1:0]             lane_align_run_full_s2;
   logic       [NUM_LANES-1:0]             lane_align_zero_s1;
   logic       [NUM_LANES-1:0][ AGE_W-1:0] lane_align_zero_age_s2;
   logic       [NUM_LANES-1:0][ PTR_W-1:0] lane_align_fill_s2;
@@ -77,6 +78,7 @@ module wv_link_rx
         .lane_align_head_tick_s2 (lane_align_head_tick_s2[lane]),
         .lane_align_end_tick_s2  (lane_align_end_tick_s2[lane]),
         .lane_align_end_age_s2   (lane_align_end_age_s2[lane]),
+        .lane_align_run_full_s2  (lane_align_run_full_s2[lane]),
         .lane_align_zero_s1      (lane_align_zero_s1[lane]),
         .lane_align_zero_age_s2  (lane_align_zero_age_s2[lane]),
         .align_lane_read_s2      (align_lane_read_s2),
@@ -111,6 +113,7 @@ module wv_link_rx
       .lane_align_head_tick_s2 (lane_align_head_tick_s2),
       .lane_align_end_tick_s2  (lane_align_end_tick_s2),
       .lane_align_end_age_s2   (lane_align_end_age_s2),
+      .lane_align_run_full_s2  (lane_align_run_full_s2),
       .lane_align_zero_s1      (lane_align_zero_s1),
       .lane_align_zero_age_s2  (lane_align_zero_age_s2),
       .lane_align_fill_s2      (lane_align_fill_s2),

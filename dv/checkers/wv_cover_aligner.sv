@@ -15,6 +15,10 @@ module wv_cover_aligner
     input logic [NUM_LANES-1:0]             early_s2,
     input logic [NUM_LANES-1:0]             accept_s2,
     input logic [NUM_LANES-1:0]             refuse_s2,
+    input logic [NUM_LANES-1:0]             wait_s2,
+    input logic [NUM_LANES-1:0]             recent_s2,
+    input logic [NUM_LANES-1:0]             run_full_s2,
+    input logic                             any_held_s2,
     input logic [NUM_LANES-1:0][FILL_W-1:0] lane_align_fill_s2,
     input logic [    GAP_W-1:0]             stretch_s2,
     input logic                             skip_s2,
@@ -59,8 +63,26 @@ module wv_cover_aligner
   cover property (@(posedge clk) disable iff (!rst_n)
       last_row_s2 && |accept_s2 && skip_counting_s2);
 
+  c_late_lane_back_at_once :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_row_s2 && |(accept_s2 & recent_s2 & ~run_full_s2));
+
+  c_late_lane_back_by_run :
+  cover property (@(posedge clk) disable iff (!rst_n) last_row_s2 && |(accept_s2 & ~recent_s2));
+
+  c_late_lane_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) last_row_s2 && any_held_s2 && |wait_s2);
+
   c_lane_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) last_row_s2 && |refuse_s2);
+  cover property (@(posedge clk) disable iff (!rst_n) last_row_s2 && any_held_s2 && |refuse_s2);
+
+  c_no_held_lane_joins :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_row_s2 && !any_held_s2 && !restart_s2 && |(early_s2 | accept_s2));
+
+  c_no_held_stretch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_row_s2 && !any_held_s2 && !restart_s2 && stretch_s2 != '0);
 
   c_stretch :
   cover property (@(posedge clk) disable iff (!rst_n) last_row_s2 && stretch_s2 != '0);
@@ -98,6 +120,10 @@ bind wv_aligner wv_cover_aligner #(
     .early_s2          (early_s2),
     .accept_s2         (accept_s2),
     .refuse_s2         (refuse_s2),
+    .wait_s2           (late_s2 & ~accept_s2 & ~refuse_s2),
+    .recent_s2         (recent_s2),
+    .run_full_s2       (run_full_s2),
+    .any_held_s2       (any_held_s2),
     .lane_align_fill_s2(lane_align_fill_s2),
     .stretch_s2        (stretch_s2),
     .skip_s2           (skip_s2),

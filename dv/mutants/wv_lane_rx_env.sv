@@ -21,6 +21,7 @@ module wv_lane_rx_env
     output logic [TICK_W-1:0] lane_align_head_tick_s2,
     output logic [TICK_W-1:0] lane_align_end_tick_s2,
     output logic [ END_W-1:0] lane_align_end_age_s2,
+    output logic              lane_align_run_full_s2,
 
     input  logic             align_lane_read_s2,
     input  logic [ROW_W-1:0] align_lane_row_s2,
@@ -87,6 +88,7 @@ module wv_lane_rx_env
       .lane_align_head_tick_s2 (lane_align_head_tick_s2),
       .lane_align_end_tick_s2  (lane_align_end_tick_s2),
       .lane_align_end_age_s2   (lane_align_end_age_s2),
+      .lane_align_run_full_s2  (lane_align_run_full_s2),
       .lane_align_zero_s1      (lane_env_zero_s1),
       .lane_align_zero_age_s2  (lane_env_zero_age_s2),
       .align_lane_read_s2      (align_lane_read_s2),

@@ -421,13 +421,16 @@ When at least one lane is held, the decision is made as follows.
 When no lane is held, the ready lanes that are enabled in T + 1 are judged
 against each other alone. Rule 1 then has only the early lanes to bound a
 lateness, and rule 3 accepts every late lane whose lateness is allowed, because
-no lane in sync can lose by the stretch. When at least as many of these lanes
-join, as early or accepted lanes, as are refused, the decision is made by rules
-2 and 4 to 6. The refused lanes count ``SKEW_ERR``, the others join at row 0 of
-T + 1, after a stretch when a late lane is accepted, and rule 5 never skips,
-because no lane is held. When more of them are refused than join, the aligner
-returns to idle from cycle t_T + 3, as after a realign during T, start-up takes
-the largest agreeing set again, and no ``SKEW_ERR`` is counted. When no lane is
+no lane in sync can lose by the stretch. The lanes that join, as early or
+accepted lanes, are counted together with the lanes that were in sync at the
+start of T and are enabled in T + 1, which failed T and are judged at the next
+decision. When at least as many lanes are counted so as are refused, the
+decision is made by rules 2 and 4 to 6. The refused lanes count ``SKEW_ERR``,
+the others join at row 0 of T + 1, after a stretch when a late lane is
+accepted, and rule 5 never skips, because no lane is held. When more lanes are
+refused, the aligner returns to idle from cycle t_T + 3, as after a realign
+during T, start-up takes the largest agreeing set again, and no ``SKEW_ERR`` is
+counted. When no lane is
 held and no such lane is ready, the read point stays, every lane fails and all
 towers are zero.
 

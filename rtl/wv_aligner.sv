@@ -47,6 +47,7 @@ module wv_aligner
   localparam int unsigned SKIP_COUNT_W = $clog2(SKIP_AFTER);
   localparam int unsigned DISTANCES = 2 ** $clog2(LATE_MAX + 1);
   localparam int unsigned OFFSET_W = END_W + 2;
+  localparam int unsigned COUNT_W = $clog2(2 * NUM_LANES + 1);
   localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(DEPTH - 1);
   localparam logic [ROW_W-1:0] CLASSIFY_ROW = ROW_W'(NUM_ROWS - 2);
   localparam logic [ROW_W-1:0] LAST_ROW = '1;
@@ -129,6 +130,9 @@ module wv_aligner
   logic         [   NUM_LANES-1:0]                sync_back2_s2;
   logic         [   NUM_LANES-1:0]                recent_s2;
   logic         [   NUM_LANES-1:0]                run_full_s2;
+  logic         [   NUM_LANES-1:0]                pending_s2;
+  logic         [     COUNT_W-1:0]                refused_count_s2;
+  logic         [     COUNT_W-1:0]                kept_count_s2;
   logic         [   DISTANCES-1:0][NUM_LANES-1:0] late_blocks_s2;
   logic         [   DISTANCES-1:0][NUM_LANES-1:0] skip_blocks_s2;
   logic         [   DISTANCES-1:0]                late_allowed_s2;
@@ -363,7 +367,12 @@ module wv_aligner
   end
 
   // back to start-up when no lane is held and more ready lanes are refused than join
-  assign restart_s2 = !any_held_s2 && ($countones(refuse_s2) > $countones(early_s2 | accept_s2));
+  // The lanes in sync at the start of the tick count with those that join, because they are judged
+  // at the next decision and one refused lane must not cost the ticks of a restart.
+  assign pending_s2 = in_sync_s2 & ctrl_rx_lane_en;
+  assign refused_count_s2 = COUNT_W'($countones(refuse_s2));
+  assign kept_count_s2 = COUNT_W'($countones(join_set_s2)) + COUNT_W'($countones(pending_s2));
+  assign restart_s2 = !any_held_s2 && (refused_count_s2 > kept_count_s2);
   assign stop_s2 = realign_s2 || restart_s2;
   assign join_set_s2 = early_s2 | accept_s2;
 

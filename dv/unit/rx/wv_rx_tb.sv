@@ -361,8 +361,8 @@ module tb;
     $display("model: %0d ticks, %0d slips, %0d CRC, %0d framing, %0d adoptions, %0d stretches",
              model.n_ticks, model.n_slip, model.n_crc, model.n_framing, model.n_adopt,
              model.n_stretch);
-    $display("model: %0d skew errors, %0d rejoins, %0d skips, %0d restarts", model.n_skew,
-             model.n_rejoin, model.n_move, model.n_restart);
+    $display("model: %0d skew errors, %0d waits, %0d rejoins, %0d skips, %0d restarts",
+             model.n_skew, model.n_wait, model.n_rejoin, model.n_move, model.n_restart);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -8,6 +8,7 @@ package wv_rx_tb_pkg;
   localparam int MAX_LATE = 8;
   localparam int KEEP_LANE_EVENTS = 8;
   localparam int SKIP_AFTER = 3;
+  localparam int FULL_RUN = 16;
 
   // start-up: the first word 0 read is due at f + 24 or later; the model picks the set once
   // every frame ending by f + 15 has had its enable sampled
@@ -39,11 +40,12 @@ package wv_rx_tb_pkg;
     bit         in_order;
   } arrival_t;
 
-  // write-side history of a lane: good frame ends and breaks
+  // write-side history of a lane: good frame ends with their run length, and breaks
   typedef struct {
     longint            cycle;
     bit                good;
     logic [TICK_W-1:0] tick;
+    int                run;
   } lane_event_t;
 
   typedef struct {
@@ -241,6 +243,10 @@ package wv_rx_tb_pkg;
     int crc_position[NUM_LANES];
     logic [27:0] sideband_history[NUM_LANES];
     lane_event_t lane_history[NUM_LANES][$];
+    int run_length[NUM_LANES];
+    bit good_seen[NUM_LANES];
+    longint good_cycle[NUM_LANES];
+    logic [TICK_W-1:0] good_tick[NUM_LANES];
 
     // aligner
     align_state_e state;
@@ -278,12 +284,18 @@ package wv_rx_tb_pkg;
     bit searching[NUM_LANES];
     bit slipped[NUM_LANES];
     bit join_next[NUM_LANES];
+    bit due_join[NUM_LANES];
     bit reload_next[NUM_LANES];
     int late_by[NUM_LANES];
     int offset[NUM_LANES];
     bit ready[NUM_LANES];
+    int ready_run[NUM_LANES];
     int delay[NUM_LANES];
     longint read_seq[NUM_LANES];
+
+    // in sync at row 15 of the last two ticks read, newest in bit 0
+    logic [1:0] sync_history[NUM_LANES];
+    bit due_start[NUM_LANES];
 
     // current tick
     bit insync_start[NUM_LANES];
@@ -310,6 +322,7 @@ package wv_rx_tb_pkg;
     int n_stretch;
     int n_move;
     int n_restart;
+    int n_wait;
     int n_skew;
     int n_slip;
     int n_crc;
@@ -347,6 +360,10 @@ package wv_rx_tb_pkg;
         crc_position[k] = 15;
         sideband_history[k] = '0;
         lane_history[k].delete();
+        run_length[k] = 0;
+        good_seen[k] = 1'b0;
+        sync_history[k] = '0;
+        due_start[k] = 1'b0;
       end
       lane_en_before = '0;
       events.delete();
@@ -362,6 +379,7 @@ package wv_rx_tb_pkg;
       n_stretch = 0;
       n_move = 0;
       n_restart = 0;
+      n_wait = 0;
       n_skew = 0;
       n_slip = 0;
       n_crc = 0;
@@ -445,6 +463,7 @@ package wv_rx_tb_pkg;
         searching[k] = 1'b0;
         slipped[k] = 1'b0;
         join_next[k] = 1'b0;
+        due_join[k] = 1'b0;
         reload_next[k] = 1'b0;
         late_by[k] = 0;
         ready[k] = 1'b0;
@@ -550,6 +569,7 @@ package wv_rx_tb_pkg;
     function automatic void start_tick(longint now);
       for (int k = 0; k < NUM_LANES; k++) begin
         insync_start[k] = in_sync[k] && en_eff[k];
+        due_start[k] = insync_start[k] || due_join[k];
         searching[k] = en_eff[k] && !insync_start[k];
         slipped[k] = 1'b0;
         join_next[k] = 1'b0;
@@ -577,6 +597,8 @@ package wv_rx_tb_pkg;
         longint arrival;
         en_eff[k]  = lane_en_before[k];
         in_sync[k] = 1'b0;
+        sync_history[k] = '0;
+        due_join[k] = member_mask[k] && en_eff[k];
         if (member_mask[k] && en_eff[k]) begin
           newest_word0(k, now - 2, seq, arrival);
           if (seq >= 0 && arrival >= now - 10) join_lane(k, now, seq);
@@ -595,6 +617,7 @@ package wv_rx_tb_pkg;
         longint seq;
         longint arrival;
         en_eff[k] = en_next[k];
+        due_join[k] = join_next[k];
         if (!en_eff[k]) begin
           in_sync[k] = 1'b0;
           continue;
@@ -676,9 +699,16 @@ package wv_rx_tb_pkg;
       bit early[NUM_LANES];
       bit late[NUM_LANES];
       bit far[NUM_LANES];
+      bit refused[NUM_LANES];
+      bit waiting[NUM_LANES];
+      bit accepted[NUM_LANES];
       bit any_held = 1'b0;
-      bit any_ready = 1'b0;
+      int refused_count = 0;
+      int joining_count = 0;
       int stretch = 0;
+      int surplus = MAX_READ_DELAY;
+
+      // held and ready lanes
       for (int k = 0; k < NUM_LANES; k++) begin
         lane_event_t item;
         held[k] = insync_start[k] && en_next[k];
@@ -693,77 +723,96 @@ package wv_rx_tb_pkg;
         if (!newest_event(k, t_now - 2, item)) continue;
         if (!item.good || item.cycle < t_previous - 1) continue;
         ready[k] = 1'b1;
-        any_ready = 1'b1;
+        ready_run[k] = item.run;
         frame_end[k] = int'(item.cycle - t_now);
         offset[k] = frame_end[k] - 16 * signed16(item.tick - tick_final);
         early[k] = offset[k] >= -MAX_LATE && offset[k] <= 0;
         late[k] = offset[k] >= 1 && offset[k] <= MAX_LATE;
         far[k] = !early[k] && !late[k];
-        note(now, $sformatf("lane %0d ready, offset %0d", k, offset[k]));
+        note(now, $sformatf("lane %0d ready, offset %0d, run length %0d", k, offset[k], item.run));
       end
 
-      if (any_held) begin
-        int surplus = MAX_READ_DELAY;
-        for (int k = 0; k < NUM_LANES; k++) begin
-          bit allowed = 1'b1;
-          if (!ready[k]) continue;
-          if (late[k]) begin
-            late_sizes.push_back(offset[k]);
-            for (int j = 0; j < NUM_LANES; j++) begin
-              if (held[j] && fill[j] + offset[k] > MAX_READ_DELAY) allowed = 1'b0;
-              if (ready[j] && early[j] && offset[k] - offset[j] > MAX_LATE) allowed = 1'b0;
-            end
-          end
-          if (far[k] || (late[k] && !allowed)) begin
-            n_skew++;
-            expect_event(k * 4 + EVENT_SKEW, r_cur + 1, r_cur + 17);
-            note(now, $sformatf("lane %0d refused at offset %0d", k, offset[k]));
-          end else if (late[k]) begin
-            join_next[k] = 1'b1;
-            late_by[k] = offset[k];
-            if (offset[k] > stretch) stretch = offset[k];
-            note(now, $sformatf("lane %0d late by %0d accepted", k, offset[k]));
-          end else if (early[k]) begin
-            join_next[k] = 1'b1;
+      // verdicts, bounded by the held lanes when there are any
+      for (int k = 0; k < NUM_LANES; k++) begin
+        bit allowed = 1'b1;
+        refused[k]  = 1'b0;
+        waiting[k]  = 1'b0;
+        accepted[k] = 1'b0;
+        if (!ready[k]) continue;
+        if (late[k]) begin
+          late_sizes.push_back(offset[k]);
+          for (int j = 0; j < NUM_LANES; j++) begin
+            if (held[j] && fill[j] + offset[k] > MAX_READ_DELAY) allowed = 1'b0;
+            if (ready[j] && early[j] && offset[k] - offset[j] > MAX_LATE) allowed = 1'b0;
           end
         end
-        if (stretch > 0) begin
-          skip_count = 0;
-          r_next = r_cur + FRAME_CYCLES + stretch;
-          stretched_next = 1'b1;
-          n_stretch++;
-          stretch_sizes.push_back(stretch);
-          expect_event(EVENT_STRETCH, r_cur + 1, r_next + 16);
-          note(now, $sformatf("stretch by %0d, next row 0 in %0d", stretch, r_next));
-        end else begin
-          for (int k = 0; k < NUM_LANES; k++) begin
-            if (held[k] && fill[k] - 1 < surplus) surplus = fill[k] - 1;
-            if (ready[k] && early[k] && -offset[k] < surplus) surplus = -offset[k];
-          end
-          skip_count = surplus >= 1 ? skip_count + 1 : 0;
-          if (skip_count >= SKIP_AFTER) begin
-            skip_count = 0;
-            r_next = r_cur + 2 * FRAME_CYCLES - surplus;
-            moved_next = 1'b1;
-            skip_next = 1'b1;
-            next_tick = tick_final + TICK_W'(2);
-            for (int k = 0; k < NUM_LANES; k++) reload_next[k] = held[k] && !slipped[k];
-            n_move++;
-            move_sizes.push_back(surplus);
-            expect_event(EVENT_STRETCH, r_cur + 1, r_next + 16);
-            note(now, $sformatf("skip, surplus %0d, next row 0 in %0d", surplus, r_next));
-          end else begin
-            r_next = r_cur + FRAME_CYCLES;
-          end
-        end
-      end else if (any_ready) begin
+        if (far[k] || (late[k] && !allowed)) refused[k] = 1'b1;
+        else if (late[k] && (!any_held || due_start[k] || sync_history[k] != '0 ||
+                              ready_run[k] == FULL_RUN))
+          accepted[k] = 1'b1;
+        else if (late[k]) waiting[k] = 1'b1;
+        if (refused[k]) refused_count++;
+        else if (early[k] || accepted[k]) joining_count++;
+      end
+      for (int k = 0; k < NUM_LANES; k++) if (insync_start[k] && en_next[k]) joining_count++;
+
+      // with no lane held, more refused lanes than joining ones and lanes in sync at the start of
+      // the tick send the aligner to idle
+      if (!any_held && refused_count > joining_count) begin
         skip_count = 0;
         idle_at = r_cur + FRAME_CYCLES;
         r_next = -1;
         n_restart++;
-        note(now, $sformatf("no lane stays, back to start-up, idle from %0d", idle_at));
-      end else begin
+        note(now, $sformatf("no lane held and a lane not taken, back to start-up, idle from %0d",
+                            idle_at));
+        return;
+      end
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (refused[k]) begin
+          n_skew++;
+          expect_event(k * 4 + EVENT_SKEW, r_cur + 1, r_cur + 17);
+          note(now, $sformatf("lane %0d refused at offset %0d", k, offset[k]));
+        end else if (waiting[k]) begin
+          n_wait++;
+          note(now, $sformatf("lane %0d late by %0d waits", k, offset[k]));
+        end else if (accepted[k]) begin
+          join_next[k] = 1'b1;
+          late_by[k] = offset[k];
+          if (offset[k] > stretch) stretch = offset[k];
+          note(now, $sformatf("lane %0d late by %0d accepted", k, offset[k]));
+        end else if (ready[k] && early[k]) begin
+          join_next[k] = 1'b1;
+        end
+      end
+
+      // stretch, skip or the next tick in turn
+      if (stretch > 0) begin
         skip_count = 0;
+        r_next = r_cur + FRAME_CYCLES + stretch;
+        stretched_next = 1'b1;
+        n_stretch++;
+        stretch_sizes.push_back(stretch);
+        expect_event(EVENT_STRETCH, r_cur + 1, r_next + 16);
+        note(now, $sformatf("stretch by %0d, next row 0 in %0d", stretch, r_next));
+        return;
+      end
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (held[k] && fill[k] - 1 < surplus) surplus = fill[k] - 1;
+        if (ready[k] && early[k] && -offset[k] < surplus) surplus = -offset[k];
+      end
+      skip_count = any_held && surplus >= 1 ? skip_count + 1 : 0;
+      if (skip_count >= SKIP_AFTER) begin
+        skip_count = 0;
+        r_next = r_cur + 2 * FRAME_CYCLES - surplus;
+        moved_next = 1'b1;
+        skip_next = 1'b1;
+        next_tick = tick_final + TICK_W'(2);
+        for (int k = 0; k < NUM_LANES; k++) reload_next[k] = held[k] && !slipped[k];
+        n_move++;
+        move_sizes.push_back(surplus);
+        expect_event(EVENT_STRETCH, r_cur + 1, r_next + 16);
+        note(now, $sformatf("skip, surplus %0d, next row 0 in %0d", surplus, r_next));
+      end else begin
         r_next = r_cur + FRAME_CYCLES;
       end
     endfunction
@@ -844,6 +893,7 @@ package wv_rx_tb_pkg;
       end else begin
         decide(now);
       end
+      for (int k = 0; k < NUM_LANES; k++) sync_history[k] = {sync_history[k][0], due_start[k]};
     endfunction
 
     function automatic void read_row(longint now, logic [NUM_LANES-1:0] lane_en);
@@ -876,9 +926,21 @@ package wv_rx_tb_pkg;
 
     function automatic void lane_event(int lane, longint now, bit good, logic [TICK_W-1:0] tick);
       lane_event_t item;
+      if (!good) begin
+        run_length[lane] = 0;
+      end else begin
+        if (good_seen[lane] && now == good_cycle[lane] + FRAME_CYCLES
+            && tick == good_tick[lane] + 1'b1)
+          run_length[lane] = run_length[lane] < FULL_RUN ? run_length[lane] + 1 : FULL_RUN;
+        else run_length[lane] = 1;
+        good_seen[lane]  = 1'b1;
+        good_cycle[lane] = now;
+        good_tick[lane]  = tick;
+      end
       item.cycle = now;
       item.good = good;
       item.tick = tick;
+      item.run = run_length[lane];
       lane_history[lane].push_back(item);
       if (lane_history[lane].size() > KEEP_LANE_EVENTS) void'(lane_history[lane].pop_front());
     endfunction

@@ -16,15 +16,15 @@ function automatic void count_lane_failures(output int failures);
 endfunction
 
 localparam int NO_TICK = 1 << 20;
-localparam int MAX_TICKS = 80;
+localparam int MAX_TICKS = 128;
 
 // a row read in cycle r is seen one cycle later, and t of its tick is r + 13
 localparam longint ROW0_TO_T = 12;
 
 // outcome of a case in the receiver's records, worked out from the rules, by tick after the
-// origin. Every tick before the origin passes. A tick with a read lane is read with t at that
-// lane's word 15, any other tick read_late cycles after the last word 15 of the lanes that
-// delivered it.
+// origin. Every tick before the origin passes. A tick with a read lane is read with t read_late
+// cycles after that lane's word 15, any other tick read_late cycles after the last word 15 of the
+// lanes that delivered it.
 typedef struct {
   logic [TICK_W-1:0] origin;
   logic [NUM_LANES-1:0] fail[MAX_TICKS];
@@ -156,9 +156,10 @@ function automatic void check_read_point(int i, int lane, int late);
   if (lane >= 0) begin
     longint lane_end = frame_end_cycle[lane].exists(record.tick) ?
         frame_end_cycle[lane][record.tick] : -1;
-    if (lane_end != t)
-      fail($sformatf("tick %0d read with t in cycle %0d, and lane %0d sent its word 15 in %0d",
-                     record.tick, t, lane, lane_end), 1'b1);
+    if (lane_end < 0 || t - lane_end != late)
+      fail($sformatf(
+           "tick %0d read with t in cycle %0d, lane %0d sent its word 15 in %0d, wanted %0d after",
+           record.tick, t, lane, lane_end, late), 1'b1);
   end else if (last_end >= 0 && t - last_end != late) begin
     fail($sformatf("tick %0d read with t %0d cycles after the last word 15 delivered, wanted %0d",
                    record.tick, t - last_end, late), 1'b1);
@@ -444,13 +445,15 @@ function automatic void one_latest(ref int skews[NUM_LANES], input int lane, int
   skews[(lane + 1) % NUM_LANES] = 8 - distance;
 endfunction
 
-// the read point moves back onto the latest lane left, and returns when the lane does
+// the read point moves back onto the latest lane left. The lane that returns was out of sync in
+// the ticks before, so it waits for a run of 16 good frames and then joins by a stretch.
 task automatic test_read_point_dies();
   for (int distance = 1; distance <= 8; distance++) begin
     int skews[NUM_LANES];
     int lane = $urandom_range(NUM_LANES - 1, 0);
     int moves;
     int stretches;
+    int waits;
     one_latest(skews, lane, distance);
     begin_lanes(skews);
     wait_run();
@@ -464,8 +467,13 @@ task automatic test_read_point_dies();
       fail($sformatf("model did not skip once with surplus %0d", distance));
     if (read_point_lane() < 0) fail("no lane in sync has read delay 1 after the skip");
     run_ticks(6);
+    waits = model.n_wait;
     tx[lane].dead = 1'b0;
-    run_ticks(22);
+    run_ticks(14);
+    if (model.n_stretch != stretches) fail("model took the lane back before a run of 16");
+    expect_out(lane);
+    expect_at_least("wait", model.n_wait - waits, 10);
+    run_ticks(8);
     if (model.n_stretch != stretches + 1 || model.stretch_sizes[$] != distance)
       fail($sformatf("model did not stretch once by %0d when the lane returned", distance));
     expect_delay(lane, 1);
@@ -491,7 +499,8 @@ task automatic test_late_rejoin();
     mods.idle_before = late;
     set_mods(lane, future_frame(), mods);
 
-    // the frame of the tick that the lane fails makes it ready late at the next decision
+    // the frame of the tick that the lane fails makes it ready late at the next decision, and it
+    // was in sync in that tick, so it is taken back at once
     wait_slip(lane);
     run_ticks(2);
     if (model.n_slip != slips + 1) fail("model slipped another lane");
@@ -587,26 +596,77 @@ task automatic test_majority_tie();
   expect_at_least("slip", model.n_slip, 4);
 endtask
 
-// with every lane gone, one lane that rejoins sets the tick number alone
+// with every lane gone the read point stays. One lane that returns at its old phase joins as an
+// early lane and sets the tick number alone by adoption, and one that returns with other tick
+// numbers sends the aligner back to start-up without a skew error.
 task automatic test_lone_rejoin();
   int skews[NUM_LANES];
+  int latest = 0;
+  int restarts;
+  int refusals;
+  int adoptions;
+  int slips;
+  int skips;
+  longint limit;
   frame_mods_t mods = no_mods();
+
   random_skews(skews, 7);
+  foreach (skews[k]) if (skews[k] > skews[latest]) latest = k;
   begin_lanes(skews);
   wait_run();
   run_ticks(3);
   for (int k = 0; k < NUM_LANES; k++) tx[k].dead = 1'b1;
   run_ticks(4);
+  restarts = model.n_restart;
+  refusals = model.n_skew;
+  adoptions = model.n_adopt;
   mods.jump = 5;
-  set_mods(2, future_frame(), mods);
+  set_mods(2, future_frame() + 2, mods);
   tx[2].dead = 1'b0;
-  run_ticks(8);
-  expect_at_least("start-up", model.n_restart, 1);
+  wait_join(2);
+  if (model.n_restart != restarts) fail("model went back to start-up for an early lane");
+  expect_delay(2, 1 + skews[latest] - skews[2]);
+  slips = model.n_slip;
+  skips = model.n_move;
+  run_ticks(6);
+  if (model.n_adopt != adoptions + 1)
+    fail($sformatf("model adopted %0d times, wanted once", model.n_adopt - adoptions));
+  if (model.n_slip != slips) fail("model slipped lane 2 at the jump");
+
+  // the lone held lane has a surplus of its read delay less one, so three decisions skip a tick
+  if (model.n_move != skips + (skews[2] == skews[latest] ? 0 : 1))
+    fail($sformatf("model skipped %0d times with lane 2 alone", model.n_move - skips));
   expect_delay(2, 1);
+  if (model.n_skew != refusals) fail("model refused a lane");
+
   // the others carry tick numbers five behind lane 2 and are refused
   for (int k = 0; k < NUM_LANES; k++) tx[k].dead = 1'b0;
   run_ticks(6);
-  expect_at_least("skew error", model.n_skew, 6);
+  expect_at_least("skew error", model.n_skew - refusals, 6);
+  expect_out(0);
+
+  // lane 2 jumps while every lane is gone, so it is out of range when it returns
+  begin_lanes(skews);
+  wait_run();
+  run_ticks(3);
+  for (int k = 0; k < NUM_LANES; k++) tx[k].dead = 1'b1;
+  mods.jump = 5;
+  set_mods(2, future_frame(), mods);
+  run_ticks(4);
+  restarts = model.n_restart;
+  refusals = model.n_skew;
+  tx[2].dead = 1'b0;
+  limit = cycle + FRAME_CYCLES * 8;
+  while (model.n_restart == restarts && cycle < limit) step();
+  if (model.n_restart != restarts + 1) fail("model did not go back to start-up");
+  wait_idle();
+  if (model.n_skew != refusals) fail("model counted a skew error at the return to start-up");
+  wait_run();
+  run_ticks(2);
+  expect_delay(2, 1);
+  for (int k = 0; k < NUM_LANES; k++) tx[k].dead = 1'b0;
+  run_ticks(6);
+  expect_at_least("skew error", model.n_skew - refusals, 6);
   expect_out(0);
 endtask
 
@@ -677,23 +737,49 @@ task automatic test_lane_enable();
   check_outcome(want, mark);
   check_model(mark, moves, stretches, lates);
 
-  // the read-point lane is off for three ticks read and loses a cycle meanwhile. The other lanes
-  // skip a tick, and the lane is judged on its newest frame when it searches again, late by the
-  // distance plus 1.
+  // the read-point lane is off for three ticks read, so the other lanes skip a tick. Its run
+  // length counted on meanwhile and is 16 when it searches again, so it joins at once, late by
+  // the distance.
   mark = mark_now();
   run_to_row0();
-  want = all_pass(model.tick_counted, 12);
-  mods.idle_before = 1;
-  if (tx[lane].frame_index > int'(want.origin - first_tick) + 2)
-    fail("the frame that should lose a cycle was already sent");
-  set_mods(lane, int'(want.origin - first_tick) + 2, mods);
+  want = all_pass(model.tick_counted, 10);
   out_of_sync(want, lane, 1, SKIP_AFTER + 3);
   want.skipped[SKIP_AFTER] = 1'b1;
   want.stretched[SKIP_AFTER+3] = 1'b1;
   late_reads(want, 1, SKIP_AFTER, distance);
   moves.push_back(distance);
+  stretches.push_back(distance);
+  lates.push_back(distance);
+  to_mid_tick();
+  ctrl_rx_lane_en[lane] = 1'b0;
+  run_ticks(3);
+  to_mid_tick();
+  ctrl_rx_lane_en[lane] = 1'b1;
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+
+  // the same, and the lane loses a cycle while it is off. Its frames after that cycle start a new
+  // run, so it is judged late by the distance plus 1 from the first decision at which it searches
+  // and waits until the run length is 16.
+  mark = mark_now();
+  moves.delete();
+  stretches.delete();
+  lates.delete();
+  run_to_row0();
+  want = all_pass(model.tick_counted, 24);
+  mods.idle_before = 1;
+  if (tx[lane].frame_index > int'(want.origin - first_tick) + 2)
+    fail("the frame that should lose a cycle was already sent");
+  set_mods(lane, int'(want.origin - first_tick) + 2, mods);
+  out_of_sync(want, lane, 1, 2 + FULL_RUN + 1);
+  want.skipped[SKIP_AFTER] = 1'b1;
+  want.stretched[2+FULL_RUN+1] = 1'b1;
+  late_reads(want, 1, SKIP_AFTER, distance);
+  moves.push_back(distance);
   stretches.push_back(distance + 1);
-  lates.push_back(distance + 1);
+  for (int decision = SKIP_AFTER + 2; decision <= 2 + FULL_RUN; decision++)
+    lates.push_back(distance + 1);
   to_mid_tick();
   ctrl_rx_lane_en[lane] = 1'b0;
   run_ticks(3);
@@ -969,9 +1055,13 @@ task automatic test_collect_enable();
   expect_delay(0, 1);
   expect_delay(4, 1);
   run_ticks(2);
+
+  // lane 7 was in sync in no tick read, so it is taken back late by 5 only with a run length of
+  // 16, which counts while the lane is disabled
   to_mid_tick();
   ctrl_rx_lane_en[7] = 1'b1;
   run_ticks(20);
+  if (model.n_stretch != 1 || model.stretch_sizes[$] != 5) fail("model did not stretch by 5");
   expect_delay(7, 1);
   expect_delay(0, 6);
   run_ticks(2);
@@ -1199,18 +1289,44 @@ task automatic test_index_good_crc();
   expect_delay(0, 3);
 endtask
 
-// every front end restarts with a new phase; the lanes come back in sync with their old skews
+// every front end restarts with a new phase and the lanes come back with their old skews. Up to
+// 8 cycles later the lanes are late, in sync in the tick before, and taken back by a stretch.
+// Further, or with other tick numbers, they are out of range with no lane held, and start-up runs
+// again.
 task automatic test_restart_all();
-  repeat (4) begin
+  for (int round = 0; round < 4; round++) begin
     int skews[NUM_LANES];
     int latest = 0;
-    int shift = $urandom_range(15, 1);
-    int jump = $urandom_range(1, 0) == 1 ? 3 : 0;
+    bit far = round >= 2;
+    int shift = far ? $urandom_range(14, 9) : $urandom_range(MAX_LATE, 1);
+    int jump = far && $urandom_range(1, 0) == 1 ? 3 : 0;
+    int restarts;
+    int stretches;
+    int refusals;
+    int joining = 0;
+    int refused = 0;
+    int largest = 0;
+    bit restart;
     random_skews(skews, 8);
     foreach (skews[k]) if (skews[k] > skews[latest]) latest = k;
+
+    // with no lane held the lanes late by 8 or less join, and more lanes beyond that restart
+    for (int k = 0; k < NUM_LANES; k++) begin
+      int lateness = shift - skews[latest] + skews[k];
+      if (jump == 0 && lateness <= MAX_LATE) begin
+        joining++;
+        if (lateness > largest) largest = lateness;
+      end else begin
+        refused++;
+      end
+    end
+    restart = refused > joining;
     begin_lanes(skews);
     wait_run();
     run_ticks(3);
+    restarts = model.n_restart;
+    stretches = model.n_stretch;
+    refusals = model.n_skew;
     for (int k = 0; k < NUM_LANES; k++) begin
       frame_mods_t mods = no_mods();
       mods.idle_before = shift;
@@ -1218,7 +1334,16 @@ task automatic test_restart_all();
       set_mods(k, future_frame(), mods);
     end
     run_ticks(40);
-    expect_at_least("start-up", model.n_restart, 1);
+    if (restart && model.n_restart != restarts + 1)
+      fail($sformatf("model did not go back to start-up once after a shift by %0d", shift));
+    if (!restart && (model.n_restart != restarts || model.stretch_sizes[stretches] != largest))
+      fail($sformatf("model did not stretch by %0d after a shift by %0d", largest, shift));
+    if (!restart && (model.n_skew - refusals != refused))
+      fail($sformatf("model refused %0d lanes after a shift by %0d, wanted %0d",
+                     model.n_skew - refusals, shift, refused));
+    if (!restart && model.n_stretch != stretches + (refused > 0 ? 2 : 1))
+      fail($sformatf("model stretched %0d times after a shift by %0d", model.n_stretch - stretches,
+                     shift));
     for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1 + skews[latest] - skews[k]);
   end
 endtask
@@ -1251,15 +1376,15 @@ task automatic test_skip_dead_lane();
   expect_delay(other, 4);
 endtask
 
-// the read-point lane loses one to four whole frames at a time, ten ticks apart. One lost frame
+// the read-point lane loses one to four whole frames at a time, 24 ticks apart. One lost frame
 // costs no tick, because the lane is ready early at the decision two ticks later. Two or more
-// cost a skip, and the lane then joins late by the surplus at the first decision at which it is
-// ready.
+// cost a skip. The lane was then out of sync in the two ticks read before each later decision,
+// so it waits, late by the surplus, until its run length is 16.
 task automatic test_flicker();
   int skews[NUM_LANES];
   int lane = $urandom_range(NUM_LANES - 1, 0);
   int distance = 3;
-  int period = 10;
+  int period = 24;
   logic [TICK_W-1:0] first_tick;
   frame_mods_t mods = no_mods();
   outcome_t want;
@@ -1275,16 +1400,17 @@ task automatic test_flicker();
   mods.drop_from = 0;
   for (int lost = 1; lost <= 4; lost++) begin
     int at = period * (lost - 1);
-    int back = lost == 1 ? at + 3 : (lost < 4 ? at + SKIP_AFTER + 2 : at + SKIP_AFTER + 3);
+    int back = lost == 1 ? at + 3 : at + lost + FULL_RUN + 1;
     for (int frame = 0; frame < lost; frame++) set_mods(lane, first + at + frame, mods);
     slip_out(want, lane, at, back);
     late_reads(want, at, at + SKIP_AFTER, distance);
     if (lost > 1) begin
+      int ready_from = at + lost + 1 > at + SKIP_AFTER + 1 ? at + lost + 1 : at + SKIP_AFTER + 1;
       want.skipped[at+SKIP_AFTER] = 1'b1;
       want.stretched[back] = 1'b1;
       moves.push_back(distance);
       stretches.push_back(distance);
-      lates.push_back(distance);
+      for (int decision = ready_from; decision < back; decision++) lates.push_back(distance);
     end
   end
   mark = mark_now();
@@ -1500,18 +1626,21 @@ task automatic test_gap_read_point_errors();
   surplus = surplus_without(1, skews);
 
   // lane 1 is ready at none of the decisions of the gap tick to + 2, so these three count and
-  // + 3 is skipped. Its frame of + 2 comes too late for the decision of + 2, and the frame of + 3
-  // makes it ready late by 1 plus the surplus at + 4.
-  want = all_pass(first_tick + TICK_W'(gap_frame), 11);
-  slip_out(want, 1, 0, SKIP_AFTER + 2);
+  // + 3 is skipped. Its frame of + 2 comes too late for the decision of + 2 and starts a run. From
+  // + 4 on it is ready late by 1 plus the surplus, after two ticks read out of sync, so it waits
+  // for the frame of + 17, whose run length is 16.
+  want = all_pass(first_tick + TICK_W'(gap_frame), 24);
+  slip_out(want, 1, 0, 2 + FULL_RUN + 1);
   want.skipped[SKIP_AFTER] = 1'b1;
-  want.stretched[SKIP_AFTER+2] = 1'b1;
+  want.stretched[2+FULL_RUN+1] = 1'b1;
   late_reads(want, 0, SKIP_AFTER, surplus);
   moves.push_back(surplus);
   stretches.push_back(1 + surplus);
-  lates.push_back(1 + surplus);
+  for (int decision = SKIP_AFTER + 1; decision <= 2 + FULL_RUN; decision++)
+    lates.push_back(1 + surplus);
   $display("lane 1 fails from tick %0d, tick %0d is skipped and lane 1 passes again from %0d",
-           want.origin, want.origin + TICK_W'(SKIP_AFTER), want.origin + TICK_W'(SKIP_AFTER + 2));
+           want.origin, want.origin + TICK_W'(SKIP_AFTER),
+           want.origin + TICK_W'(2 + FULL_RUN + 1));
 
   mark = mark_now();
   run_to_last(want, mark);
@@ -1629,19 +1758,21 @@ task automatic test_gap_enable_toggle();
   surplus = surplus_without(1, skews);
 
   // lane 1 is disabled in gap tick + 1, + 2 and + 4, so the decisions of the gap tick to + 2 count
-  // and + 3 is skipped. Enabled again from + 5, it is ready late by 1 plus the surplus at the
-  // decision of + 5.
-  want = all_pass(first_tick + TICK_W'(gap_frame), 12);
+  // and + 3 is skipped. Enabled again from + 5, it is ready late by 1 plus the surplus at every
+  // decision from + 5 on. Its run started with the frame of the gap tick, so it waits until the
+  // decision of + 16.
+  want = all_pass(first_tick + TICK_W'(gap_frame), 22);
   slip_out(want, 1, 0, 1);
-  out_of_sync(want, 1, 1, SKIP_AFTER + 3);
+  out_of_sync(want, 1, 1, FULL_RUN + 1);
   want.skipped[SKIP_AFTER] = 1'b1;
-  want.stretched[SKIP_AFTER+3] = 1'b1;
+  want.stretched[FULL_RUN+1] = 1'b1;
   late_reads(want, 0, SKIP_AFTER, surplus);
   moves.push_back(surplus);
   stretches.push_back(1 + surplus);
-  lates.push_back(1 + surplus);
+  for (int decision = SKIP_AFTER + 2; decision <= FULL_RUN; decision++)
+    lates.push_back(1 + surplus);
   $display("lane 1 fails from tick %0d, tick %0d is skipped and lane 1 passes again from %0d",
-           want.origin, want.origin + TICK_W'(SKIP_AFTER), want.origin + TICK_W'(SKIP_AFTER + 3));
+           want.origin, want.origin + TICK_W'(SKIP_AFTER), want.origin + TICK_W'(FULL_RUN + 1));
 
   mark = mark_now();
   run_to_tick(want.origin);
@@ -1714,7 +1845,9 @@ task automatic gap_then_bad_frames(int first_error);
   set_mods(1, gap_frame, mods);
 
   // a bad frame of the gap tick leaves lane 1 unready at the next decision, which delays its
-  // return by a tick. A bad frame of the tick after comes after that decision and costs nothing.
+  // return by a tick. It is still taken back at once with a run length of 1, because it was in
+  // sync in the gap tick, one of the two ticks read before that decision. A bad frame of the tick
+  // after comes after that decision and costs nothing.
   back = first_error == 0 ? 3 : 2;
   want = all_pass(first_tick + TICK_W'(gap_frame), 45);
   slip_out(want, 1, 0, back);
@@ -1786,6 +1919,98 @@ task automatic test_gap_then_lost();
   expect_out(2);
 endtask
 
+// every lane at one skew leaves one idle cycle before a word 0 and goes on one cycle later. No lane
+// is held at the decision of the gap tick, so the read point stays. The lanes were in sync in the
+// gap tick, so at the next decision they are taken back late by 1 with a stretch, and no tick is
+// lost.
+task automatic test_gap_all_lanes();
+  int cases[3] = '{1, 4, 7};
+  foreach (cases[i]) begin
+    int skews[NUM_LANES];
+    logic [TICK_W-1:0] first_tick;
+    outcome_t want;
+    mark_t mark;
+    int gap_frame;
+    int moves[$];
+    int stretches[$];
+    int lates[$];
+
+    foreach (skews[k]) skews[k] = cases[i];
+    start_case(skews, first_tick, 30);
+    gap_frame = future_frame();
+    for (int k = 0; k < NUM_LANES; k++) late_frame(k, gap_frame, 1);
+
+    // the gap tick and the next are read at the old phase, one cycle before the word 15s
+    want = all_pass(first_tick + TICK_W'(gap_frame), 12);
+    for (int k = 0; k < NUM_LANES; k++) begin
+      slip_out(want, k, 0, 2);
+      lates.push_back(1);
+    end
+    want.stretched[2] = 1'b1;
+    read_on(want, 0, 0, want.last + 1);
+    late_reads(want, 0, 2, -1);
+    stretches.push_back(1);
+    $display("skew %0d: every lane fails ticks %0d and %0d and passes again from %0d", cases[i],
+             want.origin, want.origin + 1'b1, want.origin + TICK_W'(2));
+
+    mark = mark_now();
+    run_to_last(want, mark);
+    check_outcome(want, mark);
+    check_model(mark, moves, stretches, lates);
+    for (int k = 0; k < NUM_LANES; k++) expect_delay(k, 1);
+  end
+endtask
+
+// the read-point lane is silent for three ticks and sends three, for 100 ticks. Its first silence
+// costs a skip. It is late by the surplus whenever it is ready after that, was out of sync in the
+// two ticks read before, and never reaches a run length of 16, so it waits and no other tick is
+// lost.
+task automatic test_read_point_flaps();
+  int skews[NUM_LANES];
+  int lane = $urandom_range(NUM_LANES - 1, 0);
+  int latest;
+  int surplus;
+  logic [TICK_W-1:0] first_tick;
+  frame_mods_t mods = no_mods();
+  outcome_t want;
+  mark_t mark;
+  int first;
+  int moves[$];
+  int stretches[$];
+  int lates[$];
+
+  foreach (skews[k]) skews[k] = $urandom_range(4, 0);
+  skews[lane] = 8;
+  latest = (lane + 1 + $urandom_range(NUM_LANES - 2, 0)) % NUM_LANES;
+  skews[latest] = 4;
+  surplus = surplus_without(lane, skews);
+  start_case(skews, first_tick, 30);
+  first = future_frame();
+
+  // decisions last and last + 1 fall in a silence, so the model has judged no more late lanes
+  want = all_pass(first_tick + TICK_W'(first), 103);
+  mods.drop_from = 0;
+  for (int frame = 0; frame <= want.last + 8; frame++)
+    if (frame % 6 < 3) set_mods(lane, first + frame, mods);
+  slip_out(want, lane, 0, NO_TICK);
+  want.skipped[SKIP_AFTER] = 1'b1;
+  late_reads(want, 0, SKIP_AFTER, surplus);
+  read_on(want, latest, SKIP_AFTER + 1, want.last + 1);
+  moves.push_back(surplus);
+  for (int decision = SKIP_AFTER + 1; decision <= want.last; decision++)
+    if ((decision - 1) % 6 >= 3) lates.push_back(surplus);
+  $display("lane %0d flaps from tick %0d, tick %0d is skipped and lane %0d is read from %0d", lane,
+           want.origin, want.origin + TICK_W'(SKIP_AFTER), latest,
+           want.origin + TICK_W'(SKIP_AFTER + 1));
+
+  mark = mark_now();
+  run_to_last(want, mark);
+  check_outcome(want, mark);
+  check_model(mark, moves, stretches, lates);
+  expect_out(lane);
+  expect_delay(latest, 1);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "static_skew": test_static_skew();
@@ -1834,6 +2059,8 @@ task automatic run_test(string name);
     "gap_read_point_wide": test_gap_read_point_wide();
     "gap_read_point_flaky": test_gap_read_point_flaky();
     "gap_then_lost": test_gap_then_lost();
+    "gap_all_lanes": test_gap_all_lanes();
+    "read_point_flaps": test_read_point_flaps();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -16,12 +16,18 @@ class wv_align_lane;
   bit in_frame;
   int last_index;
   longint frame_first;
+  int run_length;
+  bit have_good;
+  longint last_good_e;
+  bit [15:0] last_good_tick;
   wv_good_frame_t good_frames[$];
   longint breaks[$];
 
-  // read side
+  // read side, and whether the lane was due at the start of the last two ticks read (bit 0 the
+  // last)
   bit in_sync;
   longint position;
+  bit [1:0] due_before;
 
   function new(int lane);
     this.lane = lane;
@@ -43,8 +49,11 @@ class wv_align_lane;
     in_frame = 0;
     last_index = 0;
     frame_first = 0;
+    run_length = 0;
+    have_good = 0;
     in_sync = 0;
     position = 0;
+    due_before = '0;
   endfunction
 
   function longint cycle_of(longint seq);
@@ -116,6 +125,7 @@ class wv_align_lane;
   endfunction
 
   function void add_break(longint cycle);
+    run_length = 0;
     breaks.push_back(cycle);
     if (breaks.size() > 16) void'(breaks.pop_front());
   endfunction
@@ -162,8 +172,15 @@ class wv_align_lane;
       in_frame = 0;
       if (frame.crc_ok() && frame.lane_id() == 4'(lane)) begin
         wv_good_frame_t good;
+        if (have_good && cycle - last_good_e == WORDS && frame.tick() == last_good_tick + 16'd1)
+          run_length = run_length < 16 ? run_length + 1 : 16;
+        else run_length = 1;
+        have_good = 1;
+        last_good_e = cycle;
+        last_good_tick = frame.tick();
         good.e = cycle;
         good.tick = frame.tick();
+        good.run = run_length;
         good_frames.push_back(good);
         if (good_frames.size() > 8) void'(good_frames.pop_front());
       end else broken = 1;
@@ -226,6 +243,7 @@ class wv_align;
   bit [7:0] enabled_now;
   bit [7:0] enabled_next;
   bit [7:0] in_sync_start;
+  bit [7:0] due_start;
   int delays[LANES];
   longint t_previous;
   bit first_tick_read;
@@ -249,6 +267,7 @@ class wv_align;
   int refusals[LANES];
   int slips[LANES];
   int joins[LANES];
+  int waits[LANES];
   int join_delays[$];
 
   localparam int IDLE = 0;
@@ -442,7 +461,12 @@ class wv_align;
       move_next = '0;
       next_stretched = 0;
       next_moved = 0;
-      foreach (lanes[k]) lanes[k].in_sync = 0;
+
+      // the ticks that rule 3 looks back at are those of the run, as t' is for the first tick read
+      foreach (lanes[k]) begin
+        lanes[k].in_sync = 0;
+        lanes[k].due_before = '0;
+      end
       start_tick(cycle);
       present_row(cycle);
     end
@@ -550,6 +574,10 @@ class wv_align;
         end
       end
     end
+    // a lane that is to join is due even when it finds no word 0 to join with
+    due_start = '0;
+    for (int k = 0; k < LANES; k++)
+    due_start[k] = lanes[k].in_sync || join_next[k] && enabled_now[k];
     join_next = '0;
     move_next = '0;
     decided   = 0;
@@ -777,12 +805,19 @@ class wv_align;
     if (realign_pending) begin
       t_previous = t_now;
       first_tick_read = 0;
+      note_due();
       go_idle(t_now + 3);
       return;
     end
     decide(slot, cycle, t_now, tick, slip, head_in_place);
     t_previous = t_now;
     first_tick_read = 0;
+    note_due();
+  endfunction
+
+  // rule 3 looks back at the lanes due at the start of the two ticks read before the decision
+  function void note_due();
+    foreach (lanes[k]) lanes[k].due_before = {lanes[k].due_before[0], due_start[k]};
   endfunction
 
   // the decision of the Moves of the read point section, in the cycle of row 15
@@ -794,10 +829,13 @@ class wv_align;
     bit [7:0] early = '0;
     bit [7:0] late = '0;
     bit [7:0] accepted = '0;
+    bit [7:0] waiting = '0;
+    bit [7:0] refused = '0;
     int offset[LANES];
     int fill[LANES];
     longint t_before = first_tick_read ? t_now - 16 : t_previous;
     wv_good_frame_t good[LANES];
+    int surplus = 1 << 30;
     int stretch = 0;
 
     enabled_next = enabled_in(cycle);
@@ -813,93 +851,126 @@ class wv_align;
       offset[k] = int'(good[k].e - t_now - 16 * longint'($signed(good[k].tick - tick)));
     end
 
-    if (held != 0) begin
-      int surplus = 1 << 30;
-      for (int k = 0; k < LANES; k++) begin
-        if (!held[k]) continue;
-        fill[k] = int'(lanes[k].arrived_by(t_now) - (lanes[k].position - 1));
-        if (fill[k] - 1 < surplus) surplus = fill[k] - 1;
-      end
-      for (int k = 0; k < LANES; k++) begin
-        if (!ready[k]) continue;
-        if (offset[k] >= -8 && offset[k] <= 0) early[k] = 1;
-        else if (offset[k] >= 1 && offset[k] <= 8) late[k] = 1;
-      end
-      for (int k = 0; k < LANES; k++) begin
-        bit allowed = 1;
-        if (!ready[k] || early[k]) continue;
-        if (late[k]) begin
-          for (int m = 0; m < LANES; m++) begin
-            if (held[m] && fill[m] + offset[k] > 9) allowed = 0;
-            if (early[m] && offset[k] - offset[m] > 8) allowed = 0;
-          end
-        end
-        if (!late[k] || !allowed) begin
-          slot.skew_event[k] = 1;
-          refusals[k]++;
-          note($sformatf(
-               "aligner model: lane %0d refused at tick %0d, offset %0d", k, tick, offset[k]));
-        end else begin
-          accepted[k] = 1;
-          if (offset[k] > stretch) stretch = offset[k];
+    // ready lanes by the same rules whether or not a lane is held; without one only the early
+    // lanes bound a lateness and no lane waits
+    for (int k = 0; k < LANES; k++) begin
+      if (!held[k]) continue;
+      fill[k] = int'(lanes[k].arrived_by(t_now) - (lanes[k].position - 1));
+      if (fill[k] - 1 < surplus) surplus = fill[k] - 1;
+    end
+    for (int k = 0; k < LANES; k++) begin
+      if (!ready[k]) continue;
+      if (offset[k] >= -8 && offset[k] <= 0) early[k] = 1;
+      else if (offset[k] >= 1 && offset[k] <= 8) late[k] = 1;
+    end
+    for (int k = 0; k < LANES; k++) begin
+      bit allowed = 1;
+      if (!ready[k] || early[k]) continue;
+      if (late[k]) begin
+        for (int m = 0; m < LANES; m++) begin
+          if (held[m] && fill[m] + offset[k] > 9) allowed = 0;
+          if (early[m] && offset[k] - offset[m] > 8) allowed = 0;
         end
       end
+      if (!late[k] || !allowed) refused[k] = 1;
+      else if (held == 0 || due_start[k] || lanes[k].due_before != 0 || good[k].run >= 16) begin
+        accepted[k] = 1;
+        if (offset[k] > stretch) stretch = offset[k];
+      end else waiting[k] = 1;
+    end
 
-      // early lanes bound the surplus
-      for (int k = 0; k < LANES; k++) if (early[k] && -offset[k] < surplus) surplus = -offset[k];
-
-      if (accepted != 0) begin
-        surplus_count = 0;
-        next_row0 = row0 + 16 + stretch;
-        next_count = tick + 16'd1;
-        join_next = accepted | early;
-        next_stretched = 1;
-        next_moved = 0;
-        slot.stretch_event = 1;
-        stretches++;
-        stretch_sizes.push_back(stretch);
-        note($sformatf(
-             "aligner model: tick %0d, lanes %08b accepted, stretch by %0d", tick, accepted, stretch
-             ));
-      end else begin
-        surplus_count = surplus >= 1 ? surplus_count + 1 : 0;
-        if (surplus_count == 3) begin
-          surplus_count = 0;
-          next_row0 = row0 + 32 - surplus;
-          next_count = tick + 16'd2;
-          join_next = early;
-          move_next = stay;
-          next_stretched = 0;
-          next_moved = 1;
-          slot.stretch_event = 1;
-          skips++;
-          skip_sizes.push_back(surplus);
-          note($sformatf("aligner model: tick %0d, skip with surplus %0d", tick, surplus));
-        end else begin
-          next_row0 = row0 + 16;
-          next_count = tick + 16'd1;
-          join_next = early;
-          next_stretched = 0;
-          next_moved = 0;
-        end
-      end
-    end else begin
+    // with no lane held, more refused lanes than joining ones and lanes in sync at the start of the
+    // tick send the aligner back to start-up without a count
+    if (held == 0 && $countones(
+            refused
+        ) > $countones(
+            early | accepted
+        ) + $countones(
+            in_sync_start & enabled_next
+        )) begin
       surplus_count = 0;
       next_row0 = row0 + 16;
       next_count = tick + 16'd1;
       next_stretched = 0;
       next_moved = 0;
+      restarts++;
+      note($sformatf(
+           "aligner model: tick %0d, no lane held, lanes %08b refused and %08b joining, idle from %0d",
+           tick,
+           refused,
+           early | accepted,
+           t_now + 3
+           ));
+      go_idle(t_now + 3);
+      count_tick = next_count;
+      return;
+    end
 
-      // a ready lane with no lane held sends the aligner back to start-up
-      if (ready != 0) begin
-        restarts++;
-        note($sformatf(
-             "aligner model: tick %0d, no lane held and lanes %08b ready, idle from %0d",
-             tick,
-             ready,
-             t_now + 3
+    for (int k = 0; k < LANES; k++) begin
+      if (refused[k]) begin
+        slot.skew_event[k] = 1;
+        refusals[k]++;
+        note($sformatf("aligner model: lane %0d refused at tick %0d, offset %0d", k, tick, offset[k]
              ));
-        go_idle(t_now + 3);
+      end
+      if (waiting[k]) begin
+        waits[k]++;
+        note($sformatf(
+             "aligner model: lane %0d waits at tick %0d, offset %0d, run length %0d",
+             k,
+             tick,
+             offset[k],
+             good[k].run
+             ));
+      end
+      if (accepted[k])
+        note($sformatf(
+             "aligner model: lane %0d accepted at tick %0d, offset %0d, run length %0d, due %0d and %02b before",
+             k,
+             tick,
+             offset[k],
+             good[k].run,
+             due_start[k],
+             lanes[k].due_before
+             ));
+    end
+
+    // early lanes bound the surplus, waiting lanes do not
+    for (int k = 0; k < LANES; k++) if (early[k] && -offset[k] < surplus) surplus = -offset[k];
+
+    if (accepted != 0) begin
+      surplus_count = 0;
+      next_row0 = row0 + 16 + stretch;
+      next_count = tick + 16'd1;
+      join_next = accepted | early;
+      next_stretched = 1;
+      next_moved = 0;
+      slot.stretch_event = 1;
+      stretches++;
+      stretch_sizes.push_back(stretch);
+      note($sformatf(
+           "aligner model: tick %0d, lanes %08b accepted, stretch by %0d", tick, accepted, stretch
+           ));
+    end else begin
+      surplus_count = held != 0 && surplus >= 1 ? surplus_count + 1 : 0;
+      if (surplus_count == 3) begin
+        surplus_count = 0;
+        next_row0 = row0 + 32 - surplus;
+        next_count = tick + 16'd2;
+        join_next = early;
+        move_next = stay;
+        next_stretched = 0;
+        next_moved = 1;
+        slot.stretch_event = 1;
+        skips++;
+        skip_sizes.push_back(surplus);
+        note($sformatf("aligner model: tick %0d, skip with surplus %0d", tick, surplus));
+      end else begin
+        next_row0 = row0 + 16;
+        next_count = tick + 16'd1;
+        join_next = early;
+        next_stretched = 0;
+        next_moved = 0;
       end
     end
     count_tick = next_count;

@@ -88,10 +88,11 @@ package wv_dv_pkg;
     int tag;
   } wv_lane_word_t;
 
-  // a good frame seen on the write side: cycle of word 15 and tick number
+  // a good frame seen on the write side: cycle of word 15, tick number and the run length it leaves
   typedef struct {
     longint e;
     bit [15:0] tick;
+    int run;
   } wv_good_frame_t;
 
   typedef struct {

@@ -44,6 +44,7 @@ virtual class wv_align_test extends wv_test;
       align.refusals[k] = 0;
       align.slips[k] = 0;
       align.joins[k] = 0;
+      align.waits[k] = 0;
     end
   endfunction
 

@@ -10,7 +10,9 @@ class wv_test_recovery extends wv_align_test;
     return fault;
   endfunction
 
-  // every lane dies for two ticks, then the lanes return one by one at new skews
+  // every lane dies for two ticks, then the lanes return one by one at new skews. With no lane
+  // held, the first lane back is judged alone and joins at once, by a stretch when it returns
+  // later than before. The others join early or, once their run length is 16, by a stretch.
   task all_lanes_return();
     int skews[LANES] = '{0, 0, 0, 0, 0, 0, 0, 0};
     int order[LANES] = '{0, 1, 2, 3, 4, 5, 6, 7};
@@ -28,8 +30,8 @@ class wv_test_recovery extends wv_align_test;
     end
     play(stims);
     settle();
-    expect_model(env.align.restarts == 1 && env.align.starts == 2,
-                 "start-up again on the first lane back");
+    expect_model(env.align.restarts == 0 && env.align.starts == 1,
+                 "the first lane back joins without a start-up");
     for (int k = 0; k < LANES; k++)
       expect_model(env.align.in_sync(k), $sformatf("lane %0d back", k));
     end_run();

@@ -1,7 +1,8 @@
 // the read-point lane sends no frame for tick T and its frame of T + 1 on time, and every lane
 // jumps to a new tick number from T + 2 on. The decision of T + 1 finds no good frame of the lane
-// and the one of T + 2 adopts the new number and judges no lane, so the read point skips T + 3 and
-// the lane takes it back by a stretch at the decision of T + 4.
+// and the one of T + 2 adopts the new number and judges no lane, so the read point skips T + 3.
+// The lane is then out of sync in both ticks read before every later decision, so it takes the
+// read point back by a stretch only at the first decision at which its run length is 16.
 class wv_test_review_gap_adopt extends wv_align_test;
 
   localparam int GAP_LANE = 1;
@@ -12,6 +13,12 @@ class wv_test_review_gap_adopt extends wv_align_test;
   localparam int LAST_UNCHECKED = 8;
   localparam int SUMMARY_ADOPTED = 57;
   localparam int FLAG_ADOPTED = 1;
+
+  // the jump sets the run length of the frame of T + 2 to 1, so the frame of T + 17 is the first
+  // with 16. It makes the lane ready at the decision of T + 18, and the lane joins at row 0 of
+  // T + 19.
+  localparam int RUN_FIRST = 2;
+  localparam int REJOIN = RUN_FIRST + 15 + 2;
 
   function new();
     super.new("review_gap_adopt");
@@ -44,7 +51,7 @@ class wv_test_review_gap_adopt extends wv_align_test;
     end
     surplus = skews[GAP_LANE] - latest;
 
-    // at the decision of T + 4 the newest good frame of the lane is that of T + 3 at its old phase,
+    // at the decision of T + 4 and later the newest good frame of the lane is at its old phase,
     // late by the surplus against the moved read point
     stretch = surplus;
 
@@ -78,16 +85,16 @@ class wv_test_review_gap_adopt extends wv_align_test;
     gap_tick = stims[GAP_INDEX].slot.tick;
     for (int i = FIRST_CHECKED; i < stims.size() - LAST_UNCHECKED; i++) begin
       int x = i - GAP_INDEX;
-      int read_point_skew = x == 4 ? latest : skews[GAP_LANE];
+      int read_point_skew = x >= 4 && x < REJOIN ? latest : skews[GAP_LANE];
       wv_tick_expect_t want;
       if (x == 3) continue;
       want.tick = x < 2 ? gap_tick + 16'(x) : jump_tick + 16'(x - 2);
-      want.lane_fail = x >= 0 && x <= 4 ? gap_mask : 8'h00;
-      want.out_of_sync = x >= 1 && x <= 4 ? gap_mask : 8'h00;
+      want.lane_fail = x >= 0 && x < REJOIN ? gap_mask : 8'h00;
+      want.out_of_sync = x >= 1 && x < REJOIN ? gap_mask : 8'h00;
       want.used = ~want.lane_fail;
-      want.stretched = x == 5;
+      want.stretched = x == REJOIN;
       want.moved = x == 4;
-      want.period = x == 4 ? 2 * WORDS - surplus : x == 5 ? WORDS + stretch : WORDS;
+      want.period = x == 4 ? 2 * WORDS - surplus : x == REJOIN ? WORDS + stretch : WORDS;
       want.delivered = latency_from_skews(read_point_skew, skews, ~want.used);
       if (x < 2) before_jump.push_back(want);
       else after_jump.push_back(want);
@@ -120,7 +127,7 @@ class wv_test_review_gap_adopt extends wv_align_test;
     slot = env.slot_of_tick(jump_tick + 16'd2);
     expect_model(slot != null && slot.delay[latest_lane] == 1, $sformatf(
                  "lane %0d at read delay 1 after the skip", latest_lane));
-    slot = env.slot_of_tick(jump_tick + 16'd3);
+    slot = env.slot_of_tick(jump_tick + 16'(REJOIN - 2));
     expect_model(slot != null && slot.delay[GAP_LANE] == 1, "lane 1 back at read delay 1");
 
     for (int k = 0; k < LANES; k++) begin

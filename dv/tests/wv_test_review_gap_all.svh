@@ -1,118 +1,97 @@
 // every lane at one skew leaves one idle cycle before word 0 of tick T and sends one cycle later
-// from then on. Every lane fails T and no lane is held at the decisions of T and T + 1, so the
-// lanes, ready and late by 1 at the decision of T + 1, send the aligner back to start-up, which
-// takes the frames of T + 1. T + 2 and T + 3 get no frame.
+// from then on. Every lane fails T, so no lane is held at the decision of T and the read point
+// stays. At the decision of T + 1 no lane is held either, and the lanes are ready with their frames
+// of T, late by the gap. Judged against each other alone they are all accepted, so the read point
+// is stretched by the gap and every lane joins at row 0 of T + 2. Every tick gets a frame. One
+// round per skew.
 class wv_test_review_gap_all extends wv_align_test;
 
   localparam int GAP_INDEX = 30;
+  localparam int GAP = 1;
   localparam int TICKS_AFTER = 40;
   localparam int FIRST_CHECKED = 12;
   localparam int LAST_UNCHECKED = 8;
-  localparam int SKEW = 3;
-  localparam int SLOT_WAIT = 4 * WORDS;
+
+  int round_skews[$];
 
   function new();
     super.new("review_gap_all");
+    round_skews = '{1, 4, 7};
   endfunction
 
   virtual task body();
+    foreach (round_skews[i]) gap_round(round_skews[i]);
+  endtask
+
+  task gap_round(int skew);
     int skews[LANES];
+    int now_skews[LANES];
     wv_stim stims[$];
     wv_tick_expect_t expected[$];
-    wv_slot after_slot;
     wv_apb_result_t result;
     bit [15:0] gap_tick;
     bit [31:0] value;
-    longint t_after;
-    int first_good;
-    int collect_from;
-    int first_read;
-    int first_row0;
+    longint t_gap;
 
-    foreach (skews[k]) skews[k] = SKEW;
+    foreach (skews[k]) skews[k] = skew;
+    foreach (now_skews[k]) now_skews[k] = skew + GAP;
     begin_run(skews);
     env.start_traffic(16'(env.rng.below(65536)));
     for (int i = 0; i < GAP_INDEX + TICKS_AFTER; i++) stims.push_back(stim_with(-1, null));
-    stims[GAP_INDEX].delay = 1;
+    stims[GAP_INDEX].delay = GAP;
     foreach (stims[i]) env.queue(stims[i]);
-
-    // start-up after T + 1, counted from t of T + 1: f is word 15 of the frames of T + 1, which
-    // every lane sends one cycle after t. Collect starts at f + 3, the first tick read is the
-    // first whose word 0 is due 24 cycles or more after f, and its row 0 is read two cycles after
-    // that word 0.
-    first_good = 1;
-    collect_from = first_good + 3;
-    first_read = 2;
-    first_row0 = first_good + 1;
-    while (first_row0 < first_good + 24) begin
-      first_read++;
-      first_row0 += WORDS;
-    end
-    first_row0 += 2;
-    note($sformatf("%s: start-up on the frames of T + 1, T + %0d read first, row 0 at t + %0d", name,
-                   first_read, first_row0));
+    note($sformatf("%s: every lane at skew %0d, gap of %0d before stimulus %0d", name, skew, GAP,
+                   GAP_INDEX));
 
     env.wait_sent(stims[GAP_INDEX-8]);
     for (int k = 0; k < LANES; k++)
       expect_model(lane_at(k, 1), $sformatf("lane %0d at read delay 1 before the gap", k));
 
-    // out of run once T + 1 is read, and in run again with every lane from the first tick read
+    // the read point stays through T + 1, so t of T is 16 cycles after t of T - 1, which static
+    // skew makes exact; row 0 of T + 1 is read in t_T + 3 and row 0 of T + 2 after the stretch in
+    // t_T + 16 + GAP + 3
     env.wait_sent(stims[GAP_INDEX]);
-    gap_tick = stims[GAP_INDEX].slot.tick;
-    for (int i = 0; i < SLOT_WAIT && after_slot == null; i++) begin
-      env.wait_cycles(1);
-      after_slot = env.slot_of_tick(gap_tick + 16'd1);
-    end
-    check(after_slot != null, "tick T + 1 never read");
-    if (after_slot != null) begin
-      t_after = after_slot.t_cycle;
-      env.wait_until(t_after + collect_from + 8);
-      env.apb.read(env.address("STATUS"), value, result);
-      check(result.setup >= t_after + collect_from && result.setup < t_after + first_row0 &&
-            value[1:0] == 2'd1 && value[15:8] == 8'h00, $sformatf(
-            "STATUS %08h in cycle t + %0d of T + 1, expected collect with no lane in sync", value,
-            result.setup - t_after));
-      env.wait_until(t_after + first_row0 + 4);
-      env.apb.read(env.address("STATUS"), value, result);
-      check(value[1:0] == 2'd2 && value[15:8] == 8'hFF, $sformatf(
-            "STATUS %08h in cycle t + %0d of T + 1, expected run with every lane in sync", value,
-            result.setup - t_after));
-      expect_model(env.align.first_tick == gap_tick + 16'(first_read) &&
-                   env.align.first_row0 == t_after + first_row0, $sformatf(
-                   "start-up reads tick %0d first with row 0 in cycle %0d, expected %0d in %0d",
-                   env.align.first_tick, env.align.first_row0, gap_tick + 16'(first_read),
-                   t_after + first_row0));
-    end
+    t_gap = stims[GAP_INDEX-1].slot.t_cycle + WORDS;
+    env.wait_until(t_gap + 8);
+    env.apb.read(env.address("STATUS"), value, result);
+    check(value[1:0] == 2'd2 && value[15:8] == 8'h00, $sformatf(
+          "STATUS %08h in cycle t + %0d of T, expected run with no lane in sync", value,
+          result.setup - t_gap));
+    env.wait_until(t_gap + WORDS + GAP + 3 + 6);
+    env.apb.read(env.address("STATUS"), value, result);
+    check(value[1:0] == 2'd2 && value[15:8] == 8'hFF, $sformatf(
+          "STATUS %08h in cycle t + %0d of T, expected run with every lane in sync", value,
+          result.setup - t_gap));
 
     env.wait_sent(stims[$]);
     settle();
+    gap_tick = stims[GAP_INDEX].slot.tick;
     for (int i = FIRST_CHECKED; i < stims.size() - LAST_UNCHECKED; i++) begin
       int x = i - GAP_INDEX;
       wv_tick_expect_t want;
-      if (x > 1 && x < first_read) continue;
       want.tick = gap_tick + 16'(x);
       want.lane_fail = x == 0 || x == 1 ? 8'hFF : 8'h00;
       want.out_of_sync = x == 1 ? 8'hFF : 8'h00;
       want.used = ~want.lane_fail;
-      want.stretched = 0;
+      want.stretched = x == 2;
       want.moved = 0;
-      want.period = x == first_read ? first_row0 + 13 : WORDS;
-      want.delivered = want.used == 0 ? UNKNOWN : latency_from_skews(SKEW, skews, ~want.used);
+      want.period = x == 2 ? WORDS + GAP : WORDS;
+      if (want.used == 0) want.delivered = UNKNOWN;
+      else if (x < 0) want.delivered = latency_from_skews(skew, skews, ~want.used);
+      else want.delivered = latency_from_skews(skew + GAP, now_skews, ~want.used);
       expected.push_back(want);
     end
     check_ticks(expected, gap_tick);
-    for (int x = 2; x < first_read; x++)
-      check_no_frame(gap_tick + 16'(x), $sformatf("tick %0d (T + %0d)", gap_tick + 16'(x), x));
 
-    for (int k = 0; k < LANES; k++) check_lane_counters(k, 0, 1, 1, 0, "at the end");
     env.read_reg("STRETCHES", value);
-    check(value == 0, $sformatf("STRETCHES %0d, expected 0", value));
-    expect_model(env.align.restarts == 1 && env.align.starts == 2,
-                 "one return to idle and a second start-up");
-    expect_model(env.align.stretches == 0 && env.align.skips == 0, "no stretch and no skip");
+    check(value == 1, $sformatf("STRETCHES %0d, expected 1", value));
+    for (int k = 0; k < LANES; k++) check_lane_counters(k, 0, 1, 1, 0, "at the end");
+    expect_model(env.align.restarts == 0 && env.align.starts == 1, "no return to idle");
+    expect_model(env.align.stretches == 1 && env.align.stretch_sizes[0] == GAP &&
+                 env.align.skips == 0, "one stretch by the gap and no skip");
     for (int k = 0; k < LANES; k++) begin
       expect_model(env.align.slips[k] == 1 && env.align.joins[k] == 2, $sformatf(
-                   "lane %0d slipped once and joined at both start-ups", k));
+                   "lane %0d slipped once and joined again by the stretch", k));
       expect_model(lane_at(k, 1), $sformatf("lane %0d at read delay 1 at the end", k));
     end
     end_run();

@@ -1,7 +1,9 @@
 // the read-point lane leaves one idle cycle before word 0 of tick T and sends one cycle later from
 // then on, and its frame of T + 1 carries a bit error in the word index of word 3. The lane is
 // ready at neither the decision of T + 1 nor that of T + 2, so the read point skips T + 3 onto the
-// latest other lane, and the lane takes it back by a stretch at the decision of T + 4.
+// latest other lane. The lane is then out of sync in both ticks read before every later decision,
+// so it takes the read point back by a stretch only at the first decision at which its run length
+// is 16.
 class wv_test_review_gap_index extends wv_align_test;
 
   localparam int GAP_LANE = 1;
@@ -11,6 +13,12 @@ class wv_test_review_gap_index extends wv_align_test;
   localparam int LAST_UNCHECKED = 8;
   localparam int BROKEN_WORD = 3;
   localparam int INDEX_LOW = 60;
+
+  // the broken frame of T + 1 sets the run length to 0, so the frame of T + 2 starts the run that
+  // reaches 16 with the frame of T + 17. That frame makes the lane ready at the decision of
+  // T + 18, and the lane joins at row 0 of T + 19.
+  localparam int RUN_FIRST = 2;
+  localparam int REJOIN = RUN_FIRST + 15 + 2;
 
   function new();
     super.new("review_gap_index");
@@ -44,9 +52,9 @@ class wv_test_review_gap_index extends wv_align_test;
     end
     surplus = old_skew - latest;
 
-    // at the decision of T + 4 the newest good frame of the lane is that of T + 3, one cycle
-    // behind its old phase, against a read point moved earlier by the surplus. The held lanes
-    // then have a fill of 4 at most, which leaves room for the stretch.
+    // at the decision of T + 4 and later the newest good frame of the lane is one cycle behind its
+    // old phase, against a read point moved earlier by the surplus. The held lanes then have a
+    // fill of 4 at most, which leaves room for the stretch.
     stretch = new_skew - latest;
 
     begin_run(skews);
@@ -72,17 +80,17 @@ class wv_test_review_gap_index extends wv_align_test;
     for (int i = FIRST_CHECKED; i < stims.size() - LAST_UNCHECKED; i++) begin
       int x = i - GAP_INDEX;
       int now_skews[LANES] = skews;
-      int read_point_skew = x < 3 ? old_skew : x == 4 ? latest : new_skew;
+      int read_point_skew = x < 3 ? old_skew : x < REJOIN ? latest : new_skew;
       wv_tick_expect_t want;
       if (x == 3) continue;
       now_skews[GAP_LANE] = x >= 0 ? new_skew : old_skew;
       want.tick = gap_tick + 16'(x);
-      want.lane_fail = x >= 0 && x <= 4 ? gap_mask : 8'h00;
-      want.out_of_sync = x >= 1 && x <= 4 ? gap_mask : 8'h00;
+      want.lane_fail = x >= 0 && x < REJOIN ? gap_mask : 8'h00;
+      want.out_of_sync = x >= 1 && x < REJOIN ? gap_mask : 8'h00;
       want.used = ~want.lane_fail;
-      want.stretched = x == 5;
+      want.stretched = x == REJOIN;
       want.moved = x == 4;
-      want.period = x == 4 ? 2 * WORDS - surplus : x == 5 ? WORDS + stretch : WORDS;
+      want.period = x == 4 ? 2 * WORDS - surplus : x == REJOIN ? WORDS + stretch : WORDS;
       want.delivered = latency_from_skews(read_point_skew, now_skews, ~want.used);
       expected.push_back(want);
     end
@@ -93,7 +101,7 @@ class wv_test_review_gap_index extends wv_align_test;
     slot = env.slot_of_tick(gap_tick + 16'd4);
     expect_model(slot != null && slot.delay[latest_lane] == 1, $sformatf(
                  "lane %0d at read delay 1 after the skip", latest_lane));
-    slot = env.slot_of_tick(gap_tick + 16'd5);
+    slot = env.slot_of_tick(gap_tick + 16'(REJOIN));
     expect_model(slot != null && slot.delay[GAP_LANE] == 1, "lane 1 back at read delay 1");
 
     for (int k = 0; k < LANES; k++) begin

@@ -3,7 +3,8 @@ SIGNOFF_BUILDS ?= $(BUILDS)
 SIGNOFF_DIR = $(BUILD_DIR)/signoff
 EQ_BUDGET_S ?= 3600
 EQ_CLOCKS := clk
-GLS_TESTS ?= smoke reset_traffic commit_traffic spy spy_rearm read_point_gap read_point_gap_wide
+GLS_TESTS ?= smoke reset_traffic commit_traffic spy spy_rearm read_point_gap read_point_gap_wide \
+	review_gap_all read_point_flaps
 GLS_ROUTED_TESTS ?= $(GLS_TESTS)
 GLS_BDT_TESTS ?= smoke reset_traffic
 GLS_BDT_ROUTED_TESTS ?= $(GLS_BDT_TESTS)

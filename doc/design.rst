@@ -108,13 +108,14 @@ per cycle, with a tick record at the end of every tick. It holds one lane unit
 per lane and one aligner.
 
 Each lane unit (``wv_lane_rx``) contains the input register, the CRC engine,
-the write-side frame checker, a tracker of the newest word 0, the deskew FIFO
-(``wv_deskew_fifo``) and the read-side checks. The aligner (``wv_aligner``)
-owns the read point. It runs the row counter, judges the searching lanes,
-decides joins, stretches and skips, and forms the verdicts, events and tick
-record. The start-up selection (``wv_align_startup``) and the tick-number vote
-(``wv_tick_vote``) are modules of their own inside it. The rows and the spy
-words leave through one output register in ``wv_link_rx``.
+the write-side frame checker, a tracker of the newest word 0, the run-length
+counter, the deskew FIFO (``wv_deskew_fifo``) and the read-side checks. The
+aligner (``wv_aligner``) owns the read point. It runs the row counter, judges
+the searching lanes, decides joins, stretches and skips, and forms the
+verdicts, events and tick record. The start-up selection (``wv_align_startup``)
+and the tick-number vote (``wv_tick_vote``) are modules of their own inside it.
+The rows and the spy words leave through one output register in
+``wv_link_rx``.
 
 Write side
 ~~~~~~~~~~
@@ -135,7 +136,11 @@ selection and the aligner. A word out of order, or a complete frame that is not
 good, raises a break event.
 
 One cycle after a good-frame event the lane unit holds the tick number of that
-frame and restarts the age of the newest good frame, which counts up to 63.
+frame and restarts the age of the newest good frame, which counts up to 63. The
+run length (0 to 16) counts on when the new frame ends exactly 16 cycles after
+the previous good one (age 15 at the event) and its tick number is one higher.
+That tick compare is registered one cycle ahead, from the tick number held
+since word 3. A break clears the run length.
 
 The word-0 tracker keeps the FIFO position and the age of the newest word 0
 that arrived in order. A flag set by a word 15 or a break, and cleared by any
@@ -203,7 +208,8 @@ Aligner
 
 In run the aligner holds a row counter, a gap counter, the in-sync and enable
 masks of the tick, the tick number, a count of decisions in a row with a
-surplus, and per lane a fresh flag and a class record.
+surplus, and per lane a fresh flag, a class record and two bits that tell
+whether the lane was in sync at row 15 of each of the last two ticks read.
 
 The fresh flag of a lane is set by its good-frame event and cleared by a break
 and by the read of row 14. Outside run it is cleared in every cycle except the
@@ -213,22 +219,28 @@ While row 14 is read, the aligner classifies every lane from registers. The age
 of the newest good frame gives the cycles from its word 15 to the decision (age
 + 2), and three 16-bit compares of its tick number with the aligner's number,
 less 0, 1 and 2, give the tick difference. The class record holds early, late
-or out of range and the distance (the lateness, or −o for an early lane). A
-lane is ready when it searches, its fresh flag is set and the tick did not
-adopt a number.
+or out of range, the distance (the lateness, or −o for an early lane) and the
+run-length flag. A lane is ready when it searches, its fresh flag is set and
+the tick did not adopt a number.
 
 The decision is made while row 15 is read. The bounds of a stretch by each
 lateness 1 to 8 and of a skip by each surplus 1 to 8 are compares of the fill
-registers and the early distances against constants. Every late lane whose
-lateness is allowed is accepted. The bounds use the held lanes (in sync,
-enabled, no lap failure in rows 0 to 14), which come from registers and the
-lane enables, so the read of row 15 and its CRC bit reach only the verdicts,
-the events and the in-sync mask, not the decision. The largest accepted lateness and the largest allowed surplus are priority picks
-over eight bits. A skip also needs the surplus count at 2 from the two
+registers and the early distances against constants. A late lane whose
+lateness is allowed is accepted when one of its two in-sync bits or its
+run-length flag is set, and waits otherwise. A waiting lane does not bound the
+skip. The bounds use the held lanes (in sync, enabled, no lap failure in rows
+0 to 14), which come from registers and the lane enables, so the read of row 15
+and its CRC bit reach only the verdicts, the events and the in-sync mask, not
+the decision. The largest accepted lateness and the largest allowed surplus
+are priority picks over eight bits. A skip also needs the surplus count at 2 from the two
 decisions before. The gap counter is loaded with the stretch, or with 16 − s
 for a skip, and the next tick number is picked from the count plus 1 or plus 2,
-both registered at row 13. When no lane is held and some enabled lane is ready,
-the aligner goes to idle as after a realign. The joins of the next row 0 are
+both registered at row 13. With no lane held the same logic judges the ready
+lanes against the early lanes alone, and no lane waits. Two 8-bit population
+counts then compare the refused lanes with the joining lanes plus the enabled
+lanes in sync at the start of the tick, and the aligner goes to idle as after a
+realign only when the refused lanes are more. ``SKEW_ERR`` counts every refusal
+of a decision that does not go to idle. The joins of the next row 0 are
 prepared one cycle ahead in a register, so the FIFO read address never depends
 on the decision logic.
 
@@ -947,9 +959,9 @@ one RAM macro. Data storage is not reset, and the reset column names what is.
      - 384
      - no
    * - link receiver
-     - newest good frame age and break flag, 8 × 7
-     - 56
-     - yes
+     - newest good frame age, run length, break and tick-compare flags, 8 × 13
+     - 104
+     - all but the compare flag
    * - link receiver
      - output register, 8 × 68 with row and valid
      - about 550
@@ -960,7 +972,7 @@ one RAM macro. Data storage is not reset, and the reset column names what is.
      - lock bits only
    * - link receiver
      - pointers, ages, aligner, lane classes and vote state
-     - about 570
+     - about 590
      - control state
    * - tower solver
      - staging copy, 256 × 68

@@ -234,14 +234,15 @@ Read-point lane after a gap
 ---------------------------
 
 Cases found after the receiver was built showed that a late lane waiting for a
-run length of 16 did not bound the skip (RG-1), and then that such a lane kept
+run length of 16 did not bound the skip (RG-1), then that such a lane kept
 the read point on its old phase for 17 ticks, or for as long as its frames
-failed now and then (RG-6). Each change of the rules (specification, Moves of
-the read point) was reviewed before its RTL by a reviewer who had no part in
-it and got only the requirements and the receiver sections of the
-specification (RG-2 to RG-5 for the first change, RG-7 to RG-11 for the
-second). The findings that were not taken stand in the README's known issues
-with their reasons.
+failed now and then (RG-6), and then that without the run length a lane that
+fails and returns every few ticks skips a tick each time (RG-12). Each change
+of the rules (specification, Moves of the read point) was reviewed before its
+RTL by a reviewer who had no part in it and got only the requirements and the
+receiver sections of the specification (RG-2 to RG-5 for the first change,
+RG-7 to RG-11 for the second, RG-13 to RG-18 for the third). The findings that
+were not taken stand in the README's known issues with their reasons.
 
 .. list-table::
    :header-rows: 1
@@ -307,8 +308,9 @@ with their reasons.
        frame in ten of the lane fails, it never returns, and a lane that waits
        while the read-point lane is lost keeps 13 frames late.
      - serious
-     - The run length is gone. Every late lane whose lateness is allowed is
-       accepted at the decision at which it is ready.
+     - A late lane that was due at the start of the tick of the decision or of
+       one of the two ticks read before it is accepted at the decision at
+       which it is ready, whatever its run length.
      - top ``read_point_gap_wide``, ``read_point_gap_errors``,
        ``read_point_gap_lost``, rx ``gap_read_point_wide``,
        ``gap_read_point_flaky``, ``gap_then_lost``
@@ -320,12 +322,10 @@ with their reasons.
        start-up first reads T + 4. Ticks T + 2 and T + 3 get no frame, where a
        stretch of 1 would have lost none.
      - serious
-     - None. With no lane held the specification returns to start-up, which
-       takes the largest agreeing set whatever the lanes' tick numbers.
-       Taking the ready lanes by rules 1 to 6 instead is a new rule for a run
-       with no lane held, which changes every restart case, and is not part of
-       this change. The README states the cost.
-     - top ``review_gap_all``
+     - With no lane held the ready lanes are judged against each other alone,
+       so the lanes, late by 1 and in sync at the start of T, are accepted and
+       join at row 0 of T + 2 by a stretch of 1, with no tick lost.
+     - top ``review_gap_all`` (skews 1, 4 and 7), rx ``gap_all_lanes``
    * - RG-8
      - After a gap before word 0 of T on the read-point lane, a bit error in
        the word index of word 3 of its frame of T + 1 is a break before the
@@ -368,6 +368,75 @@ with their reasons.
        lists the miss with its bound.
      - top ``read_point_gap_wide`` (the latency of every frame from the words
        used)
+   * - RG-12
+     - The read-point lane at skew 8 and the others at 0 to 4. It sends
+       nothing for three ticks, then three good frames at its old phase, and
+       so on. Its first loss skips a tick, each return is then accepted at once
+       by a stretch, and each silence after it skips again, so one tick in six
+       gets no frame.
+     - serious
+     - A late lane that was due at none of the three ticks of rule 3 is
+       accepted only with a run length of 16, while a lane is held. The lane
+       of a gap is due in the tick it fails, and a lane that returns after a
+       skip is not, so it waits and no tick is lost after the first skip.
+     - top ``read_point_flaps``, rx ``read_point_flaps``
+   * - RG-13
+     - The case of RG-7 with an eighth lane that sends good frames whose tick
+       numbers are one ahead. The first draft returned to start-up at a
+       decision with no lane held whenever a ready lane would be refused, so
+       that lane alone cost two ticks.
+     - serious
+     - With no lane held the aligner returns to idle only when more ready
+       lanes are refused than join or were in sync at the start of the tick.
+       Otherwise the refused lanes count ``SKEW_ERR``, the others join, and
+       the lanes that just failed are judged at the next decision.
+     - top ``review_gap_refused``, rx ``restart_all``
+   * - RG-14
+     - Every lane at read delay 1 sends nothing for two ticks and resumes one
+       cycle later. No lane is due at the ticks of rule 3, so under the first
+       draft every lane would wait, and the aligner returned to start-up.
+     - serious
+     - With no lane held no lane waits, because no lane in sync loses by the
+       stretch.
+     - top ``review_all_silent``
+   * - RG-15
+     - The read-point lane gaps before T and again before T + 2. It is
+       accepted at T + 1 but finds no word 0 to join on at row 0 of T + 2, and
+       under the first draft it had lost its claim by the decision of T + 3, so
+       it waited and T + 6 was skipped. A start-up member whose word 0 comes
+       one cycle too late fails the same way.
+     - minor
+     - A lane that is to join at a row 0 is due at the start of that tick,
+       whether or not the join finds its word 0.
+     - top ``review_join_fails``
+   * - RG-16
+     - A lane that waits for its run length after a skip and fails a frame
+       every few ticks starts its run again at every failure, so with one
+       frame in five failing it never returns while another lane is held.
+     - minor
+     - None. A failed frame gives no phase to trust, and holding the run
+       through it needs a phase check on frames that fail. The README states
+       the cost.
+     - top ``review_noisy_return``
+   * - RG-17
+     - The paragraph on every lane failing T said that no lane is held, which
+       is false when the lanes fail only at row 15 or only their CRC, and
+       whether the two ticks of rule 3 reach back past a start-up was not
+       said.
+     - minor
+     - The paragraph names a failed read of rows 0 to 14, and only ticks read
+       since the aligner last entered run count for rule 3.
+     - top ``review_gap_all``, rx ``restart_all``, top ``rx_shift``
+   * - RG-18
+     - The read-point lane moves one cycle later by a gap and back by a frame
+       with a dropped word, every nine ticks. Each gap is taken back at once
+       and each return earlier costs a skip, so one tick in nine is lost,
+       which the claim of at most one move per 17 ticks did not allow for.
+     - minor
+     - None. The lane of a gap must be taken back at once, and a lane that
+       returns earlier must be left by a skip for the latency to stay fixed.
+       The specification states the case and the README lists it.
+     - top ``review_phase_alternates``
 
 Candidate classifier
 --------------------

@@ -61,7 +61,8 @@ pass and its cover points below are hit.
    * - deskew and read point
      - every lane at every skew from 0 to 8, lanes 9 cycles early or late,
        read-point lane dies, the read point moving earlier by a skipped tick,
-       a restart of every lane
+       every lane shifted together by 1 to 14 cycles or to other tick numbers
+       (a stretch, or start-up again when more lanes are refused than join)
      - rx ``static_skew``, ``skew_sweep``, ``skew_nine``, ``skew_nine_late``,
        ``read_point_dies``, ``skip_dead_lane``, ``restart_all``, top ``skew``,
        ``align_cases``, ``out_of_range``, ``recovery``, ``review_resync``,
@@ -99,9 +100,9 @@ pass and its cover points below are hit.
    * - read-point lane delayed, with failed frames after the delay
      - the delay of ``gap_read_point``, and the lane's frames of the delayed
        tick and the next fail their CRC. The lane is ready at neither of the
-       next two decisions, so the third tick after the delay is skipped, and
-       the lane joins late by 1 plus the surplus by a stretch at the next
-       decision
+       next two decisions, so the third tick after the delay is skipped. The
+       lane is then late by 1 plus the surplus and waits until its run length
+       is 16, and joins by a stretch 19 ticks after the delay
      - rx ``gap_read_point_errors``
    * - late lane that fails now and then
      - the read-point lane is late by 1 after a gap and fails a frame every
@@ -118,7 +119,8 @@ pass and its cover points below are hit.
    * - late lane disabled for a while
      - the delay of ``gap_read_point``, and the lane is disabled for three
        ticks before it is judged. The decisions without it skip a tick, and
-       it joins by a stretch at the first decision after it is enabled again
+       it joins by a stretch once its run length, counted while it was
+       disabled, is 16, 17 ticks after the delay
      - rx ``gap_enable_toggle``
    * - read-point lane delayed, through the whole block
      - one idle cycle before word 0 of the read-point lane, which stays one
@@ -143,12 +145,35 @@ pass and its cover points below are hit.
        the first lane four ticks later moves nothing and every frame is at
        22 cycles from the words used
      - top ``read_point_gap_lost``
-   * - review cases kept by the rules
-     - every lane at read delay 1 gapping together (start-up again, T + 2
-       and T + 3 without a frame), a broken word index in the frame after a
-       gap (T + 3 skipped, a stretch of 3), and an adopted tick number while
-       the read-point lane is out for one tick (a skip, a stretch of 2)
-     - top ``review_gap_all``, ``review_gap_index``, ``review_gap_adopt``
+   * - every lane gapping together
+     - every lane at read delay 1 (skews 1, 4 and 7) leaves one idle cycle
+       before word 0 of T. No lane is held at the decisions of T and T + 1,
+       every lane fails T and T + 1 and joins by a stretch of 1 at T + 2, and
+       every tick has a frame, at 22 cycles from the words used from T + 2 on
+     - top ``review_gap_all``, rx ``gap_all_lanes``
+   * - read-point lane that fails and returns every few ticks
+     - the read-point lane at skew 8 and the others at 0 to 4. It sends
+       nothing for three ticks, then three good frames at its old phase, for
+       102 ticks. The first loss skips T + 3, the lane then waits at every
+       decision at which it is ready, fails every tick from T on, and no
+       other tick is lost. ``STRETCHES`` counts 1
+     - top ``read_point_flaps``, rx ``read_point_flaps``
+   * - review cases of the rules with no lane held
+     - the gap of every lane while an eighth lane is ready and out of range
+       (it is refused, and the seven join by a stretch with no tick lost),
+       and every lane silent for two ticks then back one cycle later (no lane
+       waits, a stretch of 1, no tick lost)
+     - top ``review_gap_refused``, ``review_all_silent``
+   * - review cases of late lanes after a loss
+     - a read-point lane whose join after a gap finds no word 0 (due, so taken
+       back by a second stretch), a read-point lane lost for three ticks that
+       then fails every fifth frame (it waits and never returns), a lane
+       whose phase alternates by a gap and a dropped word (one skip per
+       round), a broken word index in the frame after a gap (T + 3 skipped,
+       back after 16 good frames), and an adopted tick number while the
+       read-point lane is out for one tick (a skip, back after 16 good frames)
+     - top ``review_join_fails``, ``review_noisy_return``,
+       ``review_phase_alternates``, ``review_gap_index``, ``review_gap_adopt``
    * - tower solver
      - corners of the input and coefficient ranges, negative solves, clamps,
        saturation, unconfigured towers, showers
@@ -416,6 +441,15 @@ Receiver
        ``c_late_lane_accepted``, ``c_two_late_lanes_accepted``,
        ``c_late_lane_ends_count``, ``c_lane_refused``
      - the decisions of a tick on its searching and in-sync lanes
+     - hit
+   * - ``wv_cover_aligner.c_late_lane_back_at_once``,
+       ``c_late_lane_back_by_run``, ``c_late_lane_waits``
+     - a late lane accepted because it was due at a recent tick, accepted on
+       a run length of 16 alone, and a late lane that waits while a lane is
+       held
+     - hit
+   * - ``wv_cover_aligner.c_no_held_lane_joins``, ``c_no_held_stretch``
+     - ready lanes that join, and a stretch, at a decision with no lane held
      - hit
    * - ``wv_cover_aligner.c_stretch``, ``c_stretch_longest``, ``c_skip``,
        ``c_restart``

@@ -474,14 +474,16 @@ t_{T+1} − 2, and every other lane in sync has a read delay of 2 or more, the
 decisions of T, T + 1 and T + 2 count as three with surplus. Tick T + 3 is then
 skipped as for a lane lost for good. The lane was then due at the start of
 none of the ticks that rule 3 looks at, so while a lane is held it joins by a
-stretch only at the first decision at which its run length is 16. A lane that has joined again fails
-only the ticks whose frames fail, as for any lane in sync.
+stretch only at the first decision at which its run length is 16. A lane that
+has joined again fails only the ticks whose frames fail, as for any lane in
+sync.
 
 When every lane in sync fails a read of rows 0 to 14 of tick T, for example
 after a gap common to all lanes at read delay 1, no lane is held at the
-decision of T and the read point stays. The lanes whose frames of T are good are ready at the decision of
-T + 1 and join at row 0 of T + 2, after a stretch by the largest lateness when
-they came back later. Every lane fails T and T + 1 and no tick is lost.
+decision of T and the read point stays. The lanes whose frames of T are good
+are ready at the decision of T + 1 and join at row 0 of T + 2, after a stretch
+by the largest lateness when they came back later. Every lane fails T and
+T + 1 and no tick is lost.
 
 While a lane is held, a late lane that was due at the start of none of the
 ticks of rule 3 joins only with a run length of 16. A lane that is lost until

@@ -285,8 +285,8 @@ and ``wv_bdt_top.sv`` have no points, because they hold declarations,
 functions that are inlined into their callers, instances and continuous
 assignments only.
 
-The figures below were measured by ``make coverage`` on the 277 Verilator runs
-of ``dv/tests.list``, all of which passed. Of these, 208 are runs of the four
+The figures below were measured by ``make coverage`` on the 292 Verilator runs
+of ``dv/tests.list``, all of which passed. Of these, 223 are runs of the four
 benches of the trigger processor in both builds, 4 of the chained bench, 31 of
 the classifier's benches and 34 of the correlator's. The table below holds the
 trigger processor's files, and the classifier's and the correlator's files are
@@ -304,8 +304,8 @@ given under Classifier coverage and Correlator coverage.
      - 26 of 26 (100.0 %)
      - meets the bar
    * - ``wv_aligner.sv``
-     - 196 of 196 (100.0 %)
-     - 58 of 58 (100.0 %)
+     - 209 of 209 (100.0 %)
+     - 60 of 60 (100.0 %)
      - meets the bar
    * - ``wv_cand_builder.sv``
      - 176 of 176 (100.0 %)
@@ -336,8 +336,8 @@ given under Classifier coverage and Correlator coverage.
      - 24 of 24 (100.0 %)
      - meets the bar
    * - ``wv_lane_rx.sv``
-     - 88 of 88 (100.0 %)
-     - 44 of 44 (100.0 %)
+     - 101 of 101 (100.0 %)
+     - 52 of 52 (100.0 %)
      - meets the bar
    * - ``wv_link_rx.sv``
      - 9 of 9 (100.0 %)
@@ -392,8 +392,8 @@ given under Classifier coverage and Correlator coverage.
      - 12 of 12 (100.0 %)
      - meets the bar
    * - all files of ``rtl/wv_default.f``
-     - 1,344 of 1,345 (99.9 %)
-     - 354 of 354 (100.0 %)
+     - 1,370 of 1,371 (99.9 %)
+     - 364 of 364 (100.0 %)
      - meets the bar
 
 The missed line is the empty ``default`` arm of the staging word decode in
